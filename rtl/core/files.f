@@ -1,0 +1,2 @@
+gsw_buf.sv
+gsw_core.sv

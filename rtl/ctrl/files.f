@@ -1,0 +1,1 @@
+gsw_ctrl.sv

@@ -1,0 +1,2 @@
+-F gsw_pkg.f
+-F core/files.f

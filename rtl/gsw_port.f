@@ -1,0 +1,2 @@
+-F gsw_pkg.f
+-F port/files.f

@@ -1,0 +1,31 @@
+// ============================================================================
+// gsw_ram_1r1w.sv : one-read one-write RAM wrapper
+// ============================================================================
+
+module gsw_ram_1r1w #(
+  parameter int unsigned DEPTH = 256,
+  parameter int unsigned WIDTH = 64,
+  localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              clk_i,
+  input  logic              wr_en_i,
+  input  logic [ADDR_W-1:0] wr_addr_i,
+  input  logic [WIDTH-1:0]  wr_data_i,
+  input  logic              rd_en_i,
+  input  logic [ADDR_W-1:0] rd_addr_i,
+  output logic [WIDTH-1:0]  rd_data_o
+);
+
+  // A read of the address written in the same cycle returns the old word
+  logic [WIDTH-1:0] mem_q [DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (wr_en_i) begin
+      mem_q[wr_addr_i] <= wr_data_i;
+    end
+    if (rd_en_i) begin
+      rd_data_o <= mem_q[rd_addr_i];
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+gsw_port.sv
