@@ -1,0 +1,6 @@
+# ============================================================================
+# tools.mk : commands of the simulator, synthesis, router and equivalence
+# ============================================================================
+
+SIM_RUN      := $(ROOT)/tools/sim_run.sh
+ELAB_RUN     := $(ROOT)/tools/elab_run.sh
