@@ -1,0 +1,79 @@
+# ============================================================================
+# Makefile : lint, test, elab, model and mutants of the switch
+# ============================================================================
+
+ROOT  := $(abspath .)
+BUILD := $(ROOT)/build
+JOBS  ?= $(shell nproc)
+
+include tools/tools.mk
+
+BUILDS := gsw_top gsw_port gsw_core gsw_ctrl
+
+.PHONY: all lint test elab model mutants clean
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator and slang on each shipped build
+# ----------------------------------------------------------------------------
+lint:
+	@mkdir -p $(BUILD)/results
+	@: > $(BUILD)/results/lint.txt
+	@for top in $(BUILDS); do \
+	  if verilator --lint-only -Wall $(ROOT)/rtl/lint.vlt -F $(ROOT)/rtl/$$top.f \
+	       --top-module $$top > $(BUILD)/results/lint_verilator_$$top.log 2>&1; then \
+	    echo "PASS lint.verilator.$$top" >> $(BUILD)/results/lint.txt; \
+	  else \
+	    echo "FAIL lint.verilator.$$top" >> $(BUILD)/results/lint.txt; \
+	    tail -n 20 $(BUILD)/results/lint_verilator_$$top.log; \
+	  fi; \
+	  if slang -F $(ROOT)/rtl/$$top.f --top $$top -Weverything \
+	       > $(BUILD)/results/lint_slang_$$top.log 2>&1 && \
+	     ! grep -q "warning:" $(BUILD)/results/lint_slang_$$top.log; then \
+	    echo "PASS lint.slang.$$top" >> $(BUILD)/results/lint.txt; \
+	  else \
+	    echo "FAIL lint.slang.$$top" >> $(BUILD)/results/lint.txt; \
+	    grep -E "warning:|error:" $(BUILD)/results/lint_slang_$$top.log | head -n 20; \
+	  fi; \
+	done
+	@cat $(BUILD)/results/lint.txt
+	@! grep -q ^FAIL $(BUILD)/results/lint.txt
+
+# ----------------------------------------------------------------------------
+# Test: unit and top-level tests in the simulator and in Verilator
+# ----------------------------------------------------------------------------
+test:
+	@$(ROOT)/dv/run_tests.sh $(BUILD)/test $(JOBS) $(SIM_RUN)
+
+# ----------------------------------------------------------------------------
+# Elab: synthesis reads each build for latches, loops and bad drivers
+# ----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/results $(BUILD)/elab
+	@: > $(BUILD)/results/elab.txt
+	@for top in $(BUILDS); do \
+	  if (cd $(BUILD)/elab && $(ELAB_RUN) $(ROOT)/rtl/$$top.f $$top > $$top.log 2>&1); then \
+	    echo "PASS elab.$$top" >> $(BUILD)/results/elab.txt; \
+	  else \
+	    echo "FAIL elab.$$top" >> $(BUILD)/results/elab.txt; \
+	    grep -E "ERROR|Warning" $(BUILD)/elab/$$top.log | head -n 20; \
+	  fi; \
+	done
+	@cat $(BUILD)/results/elab.txt
+	@! grep -q ^FAIL $(BUILD)/results/elab.txt
+
+# ----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# ----------------------------------------------------------------------------
+model:
+	@$(ROOT)/dv/murphi/run.sh $(BUILD)/murphi
+
+# ----------------------------------------------------------------------------
+# Planted faults on copies of the RTL
+# ----------------------------------------------------------------------------
+mutants:
+	@$(ROOT)/dv/mutants/run.sh $(BUILD)/mutants $(JOBS) $(SIM_RUN)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,225 @@
+.. ============================================================================
+.. architecture.rst : block structure, data path and budgets
+.. ============================================================================
+
+==============
+1 Architecture
+==============
+
+Gamelan-PCIeSW is an eight-port PCI Express 4.0 switch with one x4 upstream
+port and seven x4 downstream ports, two virtual channels, cut-through
+forwarding through a 256 KiB shared buffer and a data link layer with replay on
+every port. It runs on one 450 MHz clock and meets each PHY at a 32-byte beat
+interface (see :doc:`interface`).
+
+1.1 Slices
+==========
+
+The design is built from three slices, each of which synthesis and layout can
+take alone. ``gsw_top`` contains the slices and the reset synchronizer.
+
+=================== ============ ========= =====================================================
+Slice               Module       Instances Contents
+=================== ============ ========= =====================================================
+Port                gsw_port     8         Receive and transmit data link layers, link control
+                                           and receive credits, ingress and egress transaction
+                                           layers, replay RAM
+Buffer and queue    gsw_core     1         Shared buffer, header store, accounting and credit
+                                           release, queue manager, egress schedulers with the
+                                           transmit credit gates, egress read engines
+Control             gsw_ctrl     1         Configuration space of the eight bridges, internal
+                                           completer, internal TLP source, AXI4-Lite management
+=================== ============ ========= =====================================================
+
+The units of the design map onto modules as listed below.
+
+===================================== ==============================================================
+Unit                                  Modules
+===================================== ==============================================================
+Link control and credit engine        gsw_link_ctrl, gsw_fc_rx (port), gsw_fc_gate (core)
+Receive data link layer               gsw_dl_rx, gsw_lcrc32, gsw_dllp_rx, gsw_ack_sched
+Transmit data link layer              gsw_dl_tx, gsw_replay, gsw_dl_tx_arb
+Ingress transaction layer             gsw_tl_rx, gsw_tl_route
+Egress transaction layer              gsw_tl_tx
+Shared buffer                         gsw_buf and its parts
+Ordering and queue manager            gsw_qm, gsw_qm_order
+Egress scheduler                      gsw_egr_sched, gsw_egr_read
+Configuration                         gsw_cfg_space, gsw_cfg_engine
+Management                            gsw_mgmt_axi
+Internal TLP source                   gsw_tlp_gen
+===================================== ==============================================================
+
+The transmit credit gate sits in the core, beside the egress scheduler that
+issues TLPs, so that the credit check and the update of Credits Consumed happen
+in one local cycle. The port sends its partner's Credit Limits to the core
+through a register stage. A credit limit therefore reaches the gate one cycle
+late, which only delays a send.
+
+1.2 Main Path
+=============
+
+A TLP passes the stages below. The zero-load target from the first ingress beat
+to the first egress beat is 48 cycles, and the split is the design allocation.
+
+=============================================================== ======
+Stage                                                           Cycles
+=============================================================== ======
+Sequence check and DLLP split, LCRC accumulation starts         3
+Header parse, checks, TC to VC, route lookup, Type 1 conversion 4
+Payload cells placed, header entry written, enqueue             6
+VC and port arbitration, credit gate                            4
+Header read, first cells read, realignment                      7
+Sequence insert, LCRC pipeline, DLLP merge, PHY ready wait      5
+Total                                                           29
+=============================================================== ======
+
+The header entry is written once the first four payload cells are placed or
+the TLP ends. Cut-through then proceeds at link rate, because both links run at
+the same rate. If the egress reaches a cell that has not been written, the TLP
+is nullified and sent again. A TLP whose received copy fails its LCRC, or was
+nullified, is nullified at the egress and discarded.
+
+1.3 Shared Buffer
+=================
+
+Payload is held in 8,192 cells of 32 bytes, in 16 single-port banks of 512
+rows. A cell address is ``{bank[3:0], row[8:0]}``. Payload DW *k* of a TLP is
+placed in cell *k*/8 at lane *k*%8, so the ingress realigns by the header length
+and the egress realigns back. Headers never occupy cells.
+
+The egress read engines register their read requests, and a requested bank is
+claimed by exactly one of them. The set of claimed banks is therefore the OR of
+the requests and is known at the start of the cycle. In that cycle each claimed
+bank is granted round-robin and the writes of the cycle are matched to
+unclaimed banks in three phases: tail-creating writes that cannot reuse their
+own tail bank take tail-free banks, then tail-creating writes that can, then
+all other writes. Within a phase a write prefers the bank with the most free
+rows. With at most eight reads and eight tails this always finds a bank for
+every write while no bank is full. A write that finds none waits in a
+four-cell FIFO of its port and is granted ahead of reads next cycle. The wait
+is counted.
+
+Cells of a packet are listed in groups of four. The descriptor names the cells
+of group 0, and the last cell of each group owns a link entry naming the next
+four. Link entries are held in a single-port link RAM beside each bank and are
+written once the next group is complete or the packet ends, so each ingress has
+at most one pending link entry, on its tail cell. A tail-creating write takes a
+bank holding no other port's tail, so the link writes of one cycle go to
+different link RAMs.
+
+Free rows are tracked in a 512-bit map per bank. A cell is freed only when its
+TLP has been sent without nullification or discarded, and never before the
+ingress has finished writing it.
+
+The header store has a partition of 256 entries per ingress port. An entry
+holds 20 bytes of header (the header with the digest, or with the single data
+DW of a TLP bound for the internal function), the group 0 cells and the payload
+length. Each partition also has a link store with, per entry, the next entry of
+its queue and that entry's scheduling fields.
+
+1.4 Buffer Accounting
+=====================
+
+Each ingress port owns 512 reserved cells and its header partition, and 4,096
+cells are shared. A TLP with *d* data credits uses at most (*d*+1)/2 cells, so
+the reserve backs the whole initial advertisement (exactly 512 cells with the
+credits of :doc:`interface` 3.5.1).
+
+The port's receive credit engine keeps, per VC and type, a count of pending
+credits: credits whose buffer is free but which have not yet been advertised.
+The count starts at the initial advertisement. The buffer adds to it whenever
+it returns credits, FC init advertises what is pending, and UpdateFC advertises
+what is returned later. When the link goes down, the part of the old
+advertisement that the partner never used (Credits Allocated minus Credits
+Received) goes back to pending. TLPs still buffered from the old link return
+their credits to pending as they leave. A new link is therefore never offered
+credits without buffer behind them, which the architecture first handled with a
+link epoch in every descriptor.
+
+A TLP that passes its LCRC is moved to the shared pool when the pool has room,
+and its data credits are returned at once. Its header credit is returned at once
+only when it has no data or its data went to the shared pool, and only while
+the partition's free entries exceed the port's outstanding header credits (200
+with the default advertisement, VC1 included from reset). Without that last
+condition a drive could send reads to a host that withholds non-posted credits
+until the partition overflowed behind advertised header credits. Other credits
+return when the TLP leaves. A TLP that fails its LCRC, is nullified or is
+squashed frees its cells and entry without returning credits, because the
+partner sends it again.
+
+1.5 Queues and Ordering
+=======================
+
+Queues are linked lists inside each source's partition, one per source,
+destination, egress VC and class (posted, non-posted, completion). There are
+eight sources and nine destinations (seven other ports and the internal
+function). Each queue has a commit head, an issue pointer that runs ahead of
+it, and a tail. The head retires when its TLP's last beat is handed to the
+transmit DLL without nullification, or when it is discarded. A successor
+register per queue holds the entry after the last issued one. It is loaded from
+the link store, or from an enqueue that lands on that entry in the same or a
+later cycle.
+
+A non-posted request or a completion records at enqueue the number of posted
+requests enqueued before it from the same source to the same destination and
+VC, and becomes eligible once that many have been retired. Relaxed Ordering on
+a completion, or ID-based Ordering with only posted requests of other IDs
+ahead, lifts the barrier. The ID compared is the requester ID of a request and
+the completer ID of a completion, because a completion's requester ID names the
+host that asked for it. Every removal of a posted descriptor advances the
+retired count.
+
+1.6 Egress Scheduling
+=====================
+
+Each egress port arbitrates between VCs (strict priority to VC1, or weighted
+round robin) and then between the eight source slots by weighted round robin.
+The internal TLP source takes the slot of the port's own number, because a port
+never sends to itself. Within a source and VC the eligible classes take turns. A
+candidate is eligible when its ordering barrier is met and the partner's
+credits cover its header and its whole payload. The scheduler issues up to one
+TLP a cycle and keeps at least four TLPs in flight between issue and
+retirement.
+
+The egress read engine works on issued TLPs in order. When a TLP must be
+nullified because its own data did not arrive in time, the engine drops every
+later TLP it has issued but not started, returns their credits, and every queue
+of that egress rewinds its issue pointer to its head.
+
+1.7 Data Link Layer
+===================
+
+The receive DLL checks the LCRC over 32 bytes a cycle. The sequence number is
+checked on the first beat, so duplicates and out-of-order TLPs are never
+written to the buffer. While the previous TLP's verdict is still pending, the
+next TLP is checked against the number a pass would give, and it is squashed if
+that verdict turns out bad.
+
+The transmit DLL stores each TLP in an 8 KiB replay RAM (256 words of 32
+bytes), packed DW by DW so that the RAM holds 1 us of traffic at full rate. A
+partial word waits in a staging register, and replay realigns each TLP to lane
+0. A new TLP starts only when the RAM has room for that TLP.
+
+1.8 Internal Function
+=====================
+
+The internal completer drains the queues destined to the internal function. It
+completes configuration requests to the bridges, completes non-posted
+Unsupported Requests with status UR, and drops and counts posted ones. The
+internal TLP source queues the completions it generates per destination port and
+presents them to each egress scheduler.
+
+1.9 RAMs
+========
+
+The RAMs below sit behind the wrappers ``gsw_ram_sp`` and ``gsw_ram_1r1w``.
+
+======================= ============================== =====================================
+RAM                     Organisation                   Ports
+======================= ============================== =====================================
+Data banks              16 x 512 x 256                 One access per cycle
+Link RAMs               16 x 512 x 52                  One access per cycle, writes first
+Header RAMs             8 x 256 x entry                One write and one read per cycle
+Partition link stores   8 x 256 x (next + successor)   One write and one read per cycle
+Replay RAMs             8 x 256 x 256                  One access per cycle
+======================= ============================== =====================================

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : apply each planted fault to a copy and run its test
+# ============================================================================
+# usage: run.sh OUTDIR JOBS SIM_RUN
+#   Rows of table.tsv whose unit is listed in units.txt are run. A fault is
+#   killed when its test fails on an assertion, a check or the cycle watchdog;
+#   a copy that does not build, or a run that times out, is not a kill.
+set -uo pipefail
+
+outdir=$1
+jobs=$2
+sim_run=$3
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+mkdir -p "$outdir"
+results=$root/build/results/mutants.txt
+mkdir -p "$(dirname "$results")"
+: > "$results"
+
+mutate_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$6 new=$7 test=$8
+  local copy=$outdir/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$copy/"
+  local target=$copy/$file
+  local before
+  before=$(sed -n "${line}p" "$target")
+  local after=${before/"$old"/"$new"}
+  if [[ $before == "$after" ]]; then
+    echo "FAIL mutant.$id line no longer holds the text"
+    return
+  fi
+  awk -v n="$line" -v text="$after" 'NR == n { print text; next } { print }' "$target" > "$target.new"
+  mv "$target.new" "$target"
+
+  local list name top seed plusargs filelist
+  for list in "$copy"/dv/tests/tests.list "$copy"/dv/unit/*/tests.list; do
+    [[ -f $list ]] || continue
+    while read -r name top seed plusargs; do
+      [[ $name == "$test" ]] || continue
+      filelist=$(dirname "$list")/files.f
+      [[ $list == "$copy/dv/tests/tests.list" ]] && filelist=$copy/dv/tb/files.f
+      (cd "$copy" && timeout 1200 "$sim_run" "$filelist" "$top" "$seed" x $plusargs) > "$copy/run.log" 2>&1
+      if grep -q -E "^RESULT: FAIL|Time:" "$copy/run.log"; then
+        echo "PASS mutant.$id killed by $test"
+      else
+        echo "FAIL mutant.$id survived $test"
+      fi
+      rm -rf "$copy/rtl" "$copy/dv"
+      return
+    done < "$list"
+  done
+  echo "FAIL mutant.$id test $test not found"
+}
+export -f mutate_one
+export outdir root sim_run
+
+[[ -f $here/units.txt ]] || { echo "no units have mutants yet"; exit 0; }
+grep -v '^#' "$here/table.tsv" |
+  while IFS=$'\t' read -r id unit file line class old new test; do
+    grep -q -w "^$unit" "$here/units.txt" || continue
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test"
+  done |
+  xargs -0 -n 8 -P "$jobs" bash -c 'mutate_one "$@"' _ >> "$results"
+
+sort -V "$results"
+! grep -q ^FAIL "$results"

@@ -1,0 +1,5 @@
+`verilator_config
+// ============================================================================
+// lint.vlt : Verilator waivers, each with its reason
+// ============================================================================
+
