@@ -456,7 +456,7 @@ module gsw_dl_tx
   assign outstanding = ackd_q != last_seq_q;
   assign timeout     = timer_expired_q && !ev_purge_q;
   assign replay_init = (ev_nak_q && ev_remaining_q) || timeout;
-  assign rollover    = replay_init && (replay_num_q == '1);
+  assign rollover    = replay_init && !ev_purge_q && (replay_num_q == '1);
 
   // Expiry is registered, so a replay starts one cycle after the limit
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -484,7 +484,8 @@ module gsw_dl_tx
     end else if (flush) begin
       replay_num_q <= '0;
     end else if (replay_init) begin
-      replay_num_q <= replay_num_q + 1'b1;
+      // A Nak that purges shows progress, so its replay counts from zero
+      replay_num_q <= (ev_purge_q ? '0 : replay_num_q) + 1'b1;
     end else if (ev_ack_purge_q) begin
       replay_num_q <= '0;
     end
