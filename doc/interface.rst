@@ -149,8 +149,11 @@ every TLP up to *s*. An accepted Nak purges up to *s* and then replays every
 remaining TLP in order, so a Nak naming ACKD_SEQ replays everything. The replay
 timer (default 300 cycles) replays all unacknowledged TLPs when it expires. A
 Nak received during a replay purges and restarts the replay after the TLP being
-sent. When REPLAY_NUM rolls over from 3 to 0, ``retrain_req_o`` is asserted for
-one cycle and a replay rollover error is logged. A new TLP waits while 2,048
+sent. An Ack received during a replay purges but does not shorten the replay,
+so TLPs it acknowledged can still be resent and are then discarded as
+duplicates. REPLAY_NUM counts replays and is cleared by an Ack or Nak that
+purges. When it rolls over from 3 to 0, ``retrain_req_o`` is asserted for one
+cycle, a replay rollover error is logged and the replay goes ahead. A new TLP waits while 2,048
 TLPs are unacknowledged or the 8 KiB replay store lacks room for it.
 
 DLLPs are placed in free slots with this priority: Nak, Ack, urgent UpdateFC,
