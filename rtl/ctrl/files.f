@@ -1,1 +1,8 @@
+gsw_ctrl_pkg.sv
+gsw_sync.sv
+gsw_cfg_space.sv
+gsw_cfg_engine.sv
+gsw_tlp_gen.sv
+gsw_counter_bank.sv
+gsw_mgmt_axi.sv
 gsw_ctrl.sv
