@@ -1,0 +1,137 @@
+// ============================================================================
+// gsw_buf_free.sv : per-bank free maps and row prefetch
+// ============================================================================
+
+`include "gsw_assert.svh"
+
+module gsw_buf_free
+  import gsw_pkg::*;
+  import gsw_core_pkg::*;
+  import gsw_buf_pkg::*;
+#(
+  parameter int unsigned NUM_FREE = NUM_FREES
+) (
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+
+  // Row taken by this cycle's write
+  input  logic       [NUM_BANKS-1:0]            take_i,
+
+  // Cells returned this cycle
+  input  logic       [NUM_FREE-1:0]             free_valid_i,
+  input  cell_addr_t [NUM_FREE-1:0]             free_addr_i,
+
+  // Next free row per bank and its ranking count
+  output logic       [NUM_BANKS-1:0]            row_valid_o,
+  output logic       [NUM_BANKS-1:0][ROW_W-1:0] next_row_o,
+  output row_cnt_t   [NUM_BANKS-1:0]            free_rows_o
+);
+
+  localparam int unsigned CHUNK_BITS = 32;
+  localparam int unsigned CHUNKS     = BANK_ROWS / CHUNK_BITS;
+  localparam int unsigned CHUNK_W    = $clog2(CHUNK_BITS + 1);
+
+  typedef logic [BANK_ROWS-1:0] row_map_t;
+
+  row_map_t [NUM_BANKS-1:0]                          map_q;
+  logic     [NUM_BANKS-1:0]                          row_valid_q;
+  logic     [NUM_BANKS-1:0][ROW_W-1:0]               next_row_q;
+  logic     [NUM_BANKS-1:0][CHUNKS-1:0][CHUNK_W-1:0] chunk_q;
+  row_cnt_t [NUM_BANKS-1:0]                          count_q;
+
+  // ==========================================================================
+  // Returned rows
+  // ==========================================================================
+
+  row_map_t [NUM_BANKS-1:0] returned;
+
+  always_comb begin
+    returned = '0;
+    for (int index = 0; index < NUM_FREE; index++) begin
+      if (free_valid_i[index]) begin
+        returned[free_addr_i[index].bank][free_addr_i[index].row] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Maps and prefetch
+  // ==========================================================================
+
+  function automatic row_cnt_t chunk_sum(logic [CHUNKS-1:0][CHUNK_W-1:0] chunks,
+                                         logic extra);
+    row_cnt_t sum;
+    sum = row_cnt_t'(extra);
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      sum += row_cnt_t'(chunks[chunk]);
+    end
+    return sum;
+  endfunction
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic [ROW_W-1:0] first_free;
+    logic             any_free;
+    logic             load;
+    row_map_t         claim;
+
+    gsw_buf_first #(
+      .WIDTH(BANK_ROWS),
+      .CHUNK(CHUNK_BITS)
+    ) u_first (
+      .bits_i (map_q[bank]),
+      .any_o  (any_free),
+      .index_o(first_free)
+    );
+
+    assign load     = !row_valid_q[bank] || take_i[bank];
+    assign claim    = (load && any_free) ? (row_map_t'(1) << first_free) : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        map_q[bank]       <= '1;
+        row_valid_q[bank] <= 1'b0;
+        next_row_q[bank]  <= '0;
+      end else begin
+        map_q[bank] <= (map_q[bank] | returned[bank]) & ~claim;
+        if (load) begin
+          row_valid_q[bank] <= any_free;
+          next_row_q[bank]  <= first_free;
+        end
+      end
+    end
+
+    // Ranking count, two cycles behind the map
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        chunk_q[bank] <= '0;
+        count_q[bank] <= '0;
+      end else begin
+        for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+          chunk_q[bank][chunk] <= CHUNK_W'($countones(map_q[bank][chunk*CHUNK_BITS+:CHUNK_BITS]));
+        end
+        count_q[bank] <= chunk_sum(chunk_q[bank], row_valid_q[bank]);
+      end
+    end
+
+    `GSW_ASSERT(take_has_row, !take_i[bank] || row_valid_q[bank])
+    `GSW_ASSERT(no_double_free, (returned[bank] & map_q[bank]) == '0)
+    `GSW_ASSERT(no_free_of_prefetch, !(row_valid_q[bank] && returned[bank][next_row_q[bank]]))
+  end
+
+  assign row_valid_o = row_valid_q;
+  assign next_row_o  = next_row_q;
+  assign free_rows_o = count_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // Two returns of one cell in one cycle merge in the map, so they are checked in pairs
+  for (genvar index = 0; index < NUM_FREE; index++) begin : g_unique
+    for (genvar other = index + 1; other < NUM_FREE; other++) begin : g_pair
+      `GSW_ASSERT(unique_return, !(free_valid_i[index] && free_valid_i[other]
+                                   && free_addr_i[index] == free_addr_i[other]))
+    end
+  end
+
+endmodule
