@@ -1,0 +1,282 @@
+// ============================================================================
+// gsw_tl_route.sv : ingress route lookup, two stages
+// ============================================================================
+
+`include "gsw_assert.svh"
+
+module gsw_tl_route
+  import gsw_pkg::*;
+  import gsw_cfg_pkg::*;
+  import gsw_tl_pkg::*;
+#(
+  parameter int unsigned PORT_ID = 0
+) (
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  route_table_t route_i,
+  input  route_req_t   req_i,
+  output route_rsp_t   rsp_o
+);
+
+  localparam logic                 FROM_UPSTREAM = PORT_ID == UPSTREAM_PORT;
+  localparam logic [NUM_PORTS-1:0] SELF_MASK     = NUM_PORTS'(1) << PORT_ID;
+  localparam logic [NUM_PORTS-1:0] DS_MASK       = ~(NUM_PORTS'(1) << UPSTREAM_PORT);
+
+  function automatic port_id_t first_port(input logic [NUM_PORTS-1:0] hits);
+    port_id_t port;
+    logic     found;
+    port  = '0;
+    found = 1'b0;
+    for (int unsigned index = 0; index < NUM_PORTS; index++) begin
+      if (hits[index] && !found) begin
+        port  = port_id_t'(index);
+        found = 1'b1;
+      end
+    end
+    return port;
+  endfunction
+
+  // ==========================================================================
+  // Stage A: window, bus and TC compares per bridge
+  // ==========================================================================
+  route_req_t req_q;
+
+  logic [NUM_PORTS-1:0] mem_hit;
+  logic [NUM_PORTS-1:0] pref_hit;
+  logic [NUM_PORTS-1:0] bus_hit;
+  logic [NUM_PORTS-1:0] sec_hit;
+  logic [NUM_PORTS-1:0] tc_vc1;
+  logic [NUM_PORTS-1:0] tc_mapped;
+  logic                 source_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else begin
+      req_q <= req_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      mem_hit[port]   = req_q.addr[63:32] == '0
+                     && req_q.addr[31:20] >= route_i[port].mem_base
+                     && req_q.addr[31:20] <= route_i[port].mem_limit;
+      pref_hit[port]  = req_q.addr[63:20] >= route_i[port].pref_base
+                     && req_q.addr[63:20] <= route_i[port].pref_limit;
+      bus_hit[port]   = req_q.bus >= route_i[port].sec_bus && req_q.bus <= route_i[port].sub_bus;
+      sec_hit[port]   = req_q.bus == route_i[port].sec_bus;
+      tc_vc1[port]    = route_i[port].vc1_enable && route_i[port].vc1_tc_map[req_q.tc];
+      tc_mapped[port] = tc_vc1[port] || route_i[port].vc0_tc_map[req_q.tc];
+    end
+    source_ok = req_q.source_bus >= route_i[PORT_ID].sec_bus
+             && req_q.source_bus <= route_i[PORT_ID].sub_bus;
+  end
+
+  // ==========================================================================
+  // Stage B: destination
+  // ==========================================================================
+  logic                 valid_q;
+  route_kind_e          kind_q;
+  logic                 memory_q;
+  logic                 completion_q;
+  logic                 relaxed_q;
+  logic [NUM_PORTS-1:0] win_q;
+  logic [NUM_PORTS-1:0] bus_hit_q;
+  logic [NUM_PORTS-1:0] sec_hit_q;
+  logic [NUM_PORTS-1:0] tc_vc1_q;
+  logic [NUM_PORTS-1:0] tc_mapped_q;
+  logic                 source_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= 1'b0;
+      kind_q       <= ROUTE_UNSUPP;
+      memory_q     <= 1'b0;
+      completion_q <= 1'b0;
+      relaxed_q    <= 1'b0;
+      win_q        <= '0;
+      bus_hit_q    <= '0;
+      sec_hit_q    <= '0;
+      tc_vc1_q     <= '0;
+      tc_mapped_q  <= '0;
+      source_ok_q  <= 1'b0;
+    end else begin
+      valid_q      <= req_q.valid;
+      kind_q       <= req_q.kind;
+      memory_q     <= req_q.memory;
+      completion_q <= req_q.completion;
+      relaxed_q    <= req_q.relaxed;
+      win_q        <= mem_hit | pref_hit;
+      bus_hit_q    <= bus_hit;
+      sec_hit_q    <= sec_hit;
+      tc_vc1_q     <= tc_vc1;
+      tc_mapped_q  <= tc_mapped;
+      source_ok_q  <= source_ok;
+    end
+  end
+
+  // Hit vectors
+  logic [NUM_PORTS-1:0] mem_enabled;
+  logic [NUM_PORTS-1:0] peer_win;
+  logic [NUM_PORTS-1:0] peer_bus;
+  logic [NUM_PORTS-1:0] cfg_hit;
+  logic                 own_win;
+  logic                 own_bus;
+  logic                 upstream_claim;
+  logic                 internal_bus;
+  logic                 below_switch;
+  logic                 upstream_master;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      mem_enabled[port] = route_i[port].mem_enable;
+    end
+    peer_win        = win_q & mem_enabled & DS_MASK & ~SELF_MASK;
+    peer_bus        = bus_hit_q & DS_MASK & ~SELF_MASK;
+    cfg_hit         = (bus_hit_q | sec_hit_q) & DS_MASK;
+    own_win         = |(win_q & mem_enabled & DS_MASK & SELF_MASK);
+    own_bus         = |(bus_hit_q & DS_MASK & SELF_MASK);
+    upstream_claim  = win_q[UPSTREAM_PORT] && route_i[UPSTREAM_PORT].mem_enable;
+    internal_bus    = sec_hit_q[UPSTREAM_PORT];
+    below_switch    = bus_hit_q[UPSTREAM_PORT];
+    upstream_master = route_i[UPSTREAM_PORT].bus_master;
+  end
+
+  // Destination by routing method
+  dest_id_t dest;
+  logic     convert;
+  logic     unsupported;
+
+  always_comb begin
+    dest        = dest_id_t'(INTERNAL_DEST);
+    convert     = 1'b0;
+    unsupported = 1'b1;
+
+    case (kind_q)
+      ROUTE_ADDR: begin
+        if (FROM_UPSTREAM) begin
+          if (upstream_claim && |peer_win) begin
+            dest        = dest_id_t'(first_port(peer_win));
+            unsupported = 1'b0;
+          end
+        end else if (memory_q && !route_i[PORT_ID].bus_master) begin
+          unsupported = 1'b1;
+        end else if (own_win) begin
+          unsupported = 1'b1;
+        end else if (|peer_win) begin
+          dest        = dest_id_t'(first_port(peer_win));
+          unsupported = 1'b0;
+        end else if (win_q[UPSTREAM_PORT]) begin
+          unsupported = 1'b1;
+        end else if (!memory_q || upstream_master) begin
+          dest        = dest_id_t'(UPSTREAM_PORT);
+          unsupported = 1'b0;
+        end
+      end
+
+      ROUTE_ID: begin
+        if (|peer_bus) begin
+          dest        = dest_id_t'(first_port(peer_bus));
+          unsupported = 1'b0;
+        end else if (internal_bus) begin
+          unsupported = 1'b0;
+        end else if (!FROM_UPSTREAM && !own_bus && !below_switch) begin
+          dest        = dest_id_t'(UPSTREAM_PORT);
+          unsupported = 1'b0;
+        end
+      end
+
+      ROUTE_CFG0: begin
+        unsupported = !FROM_UPSTREAM;
+      end
+
+      ROUTE_CFG1: begin
+        if (FROM_UPSTREAM) begin
+          if (internal_bus) begin
+            convert     = 1'b1;
+            unsupported = 1'b0;
+          end else if (|cfg_hit) begin
+            dest        = dest_id_t'(first_port(cfg_hit));
+            convert     = sec_hit_q[first_port(cfg_hit)];
+            unsupported = 1'b0;
+          end
+        end
+      end
+
+      ROUTE_UP: begin
+        if (!FROM_UPSTREAM) begin
+          dest        = dest_id_t'(UPSTREAM_PORT);
+          unsupported = 1'b0;
+        end
+      end
+
+      ROUTE_LOCAL: begin
+        unsupported = 1'b0;
+      end
+
+      ROUTE_BCAST: begin
+        unsupported = !FROM_UPSTREAM;
+      end
+
+      ROUTE_UNSUPP: begin
+        unsupported = 1'b1;
+      end
+
+      default: begin
+        unsupported = 1'b1;
+      end
+    endcase
+
+    // Access control at a downstream port
+    if (!FROM_UPSTREAM && !unsupported) begin
+      if (route_i[PORT_ID].acs_src_valid && !source_ok_q) begin
+        dest        = dest_id_t'(INTERNAL_DEST);
+        unsupported = 1'b1;
+      end else if (dest != dest_id_t'(INTERNAL_DEST) && dest != dest_id_t'(UPSTREAM_PORT)) begin
+        if (completion_q ? (route_i[PORT_ID].acs_cpl_redirect && !relaxed_q)
+                               : route_i[PORT_ID].acs_req_redirect) begin
+          if (memory_q && !upstream_master) begin
+            dest        = dest_id_t'(INTERNAL_DEST);
+            unsupported = 1'b1;
+          end else begin
+            dest = dest_id_t'(UPSTREAM_PORT);
+          end
+        end
+      end
+    end
+
+    if (dest == dest_id_t'(PORT_ID)) begin
+      dest        = dest_id_t'(INTERNAL_DEST);
+      convert     = 1'b0;
+      unsupported = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Response
+  // ==========================================================================
+  always_comb begin
+    rsp_o             = '0;
+    rsp_o.valid       = valid_q;
+    rsp_o.dest        = dest;
+    rsp_o.convert     = convert;
+    rsp_o.unsupported = unsupported;
+    if (dest == dest_id_t'(INTERNAL_DEST)) begin
+      rsp_o.egr_vc     = '0;
+      rsp_o.egr_mapped = 1'b1;
+    end else begin
+      rsp_o.egr_vc     = vc_id_t'(tc_vc1_q[port_id_t'(dest)]);
+      rsp_o.egr_mapped = tc_mapped_q[port_id_t'(dest)];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `GSW_ASSERT(route_dest_in_range, rsp_o.valid |-> rsp_o.dest <= dest_id_t'(INTERNAL_DEST))
+  `GSW_ASSERT(route_never_to_self, rsp_o.valid |-> rsp_o.dest != dest_id_t'(PORT_ID))
+  `GSW_ASSERT(route_convert_only_cfg1, rsp_o.valid && rsp_o.convert |-> kind_q == ROUTE_CFG1)
+  `GSW_ASSERT_KNOWN(route_valid_known, rsp_o.valid)
+
+endmodule

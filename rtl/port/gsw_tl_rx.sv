@@ -1,0 +1,790 @@
+// ============================================================================
+// gsw_tl_rx.sv : ingress transaction layer
+// ============================================================================
+
+`include "gsw_assert.svh"
+
+module gsw_tl_rx
+  import gsw_pkg::*;
+  import gsw_tlp_pkg::*;
+  import gsw_cfg_pkg::*;
+  import gsw_tl_pkg::*;
+#(
+  parameter int unsigned PORT_ID = 0
+) (
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  route_table_t route_i,
+
+  // Receive data link layer
+  input  tlp_beat_t    tlp_i,
+  input  tlp_verdict_t verdict_i,
+
+  // Receive credit engine
+  output fc_charge_t   charge_o,
+  input  logic         overflow_i,
+  output fc_charge_t   received_o,
+
+  // Core
+  output ing_cell_t    ing_cell_o,
+  output ing_desc_t    ing_desc_o,
+  output ing_end_t     ing_end_o,
+
+  // Events and counts
+  output port_err_t    err_o,
+  output logic         tlp_rx_o,
+  output logic [5:0]   bytes_rx_o
+);
+
+  localparam int unsigned DW_COUNT_W  = 12;
+  localparam int unsigned BEAT_IDX_W  = 8;
+  localparam int unsigned CELL_IDX_W  = 5;
+  localparam int unsigned FIFO_DEPTH  = 8;
+  localparam int unsigned DONE_CNT_W  = 4;
+  localparam int unsigned OPEN_CNT_W  = 5;
+  localparam int unsigned HDR_LOG_DWS = 4;
+  localparam int unsigned OUT_DEPTH   = 4;
+  localparam int unsigned TAG_W       = 3;
+
+  typedef logic [DW_COUNT_W-1:0] dw_count_t;
+  typedef logic [BEAT_IDX_W-1:0] beat_idx_t;
+  typedef logic [CELL_IDX_W-1:0] cell_idx_t;
+  typedef logic [TAG_W-1:0]      tag_t;
+
+  // Header fields decoded on the first beat
+  typedef struct packed {
+    entry_dws_t  dws;
+    logic        four_dw;
+    logic        has_data;
+    logic        digest;
+    pay_dw_t     pay_dw;
+    logic        format_bad;
+    logic        too_long;
+    logic        tc_bad;
+    vc_id_t      vc;
+    tlp_class_e  cls;
+    tlp_credit_t data_credits;
+    logic [15:0] order_id;
+  } hdr_info_t;
+
+  // Beat as the cell stage needs it
+  typedef struct packed {
+    logic       valid;
+    logic       sop;
+    logic       eop;
+    beat_data_t data;
+  } stage_beat_t;
+
+  // Per-TLP state of the cell stage
+  typedef struct packed {
+    logic        four_dw;
+    cell_idx_t   target;
+    logic        malformed;
+    logic        overflow;
+    logic        poisoned;
+    logic        unsupported;
+    vc_id_t      vc;
+    tlp_class_e  cls;
+    tlp_credit_t data_credits;
+    logic [HDR_LOG_DWS-1:0][DW_BITS-1:0] hdr;
+  } tlp_state_t;
+
+  // Cell and descriptor queued for the core, tagged with their TLP
+  typedef struct packed {
+    tag_t       tag;
+    logic       first;
+    logic       last;
+    beat_data_t data;
+  } tagged_cell_t;
+
+  typedef struct packed {
+    tag_t      tag;
+    logic      no_cells;
+    tlp_desc_t desc;
+  } tagged_desc_t;
+
+  // Outcome of the transaction layer checks, waiting for the LCRC verdict
+  typedef struct packed {
+    logic        malformed;
+    logic        overflow;
+    logic        poisoned;
+    logic        unsupported;
+    vc_id_t      vc;
+    tlp_class_e  cls;
+    tlp_credit_t data_credits;
+    logic [HDR_LOG_DWS-1:0][DW_BITS-1:0] hdr;
+  } result_t;
+
+  // ==========================================================================
+  // Header decode
+  // ==========================================================================
+  function automatic logic fmt_type_legal(input logic [2:0] fmt, input logic [4:0] tlp_type);
+    logic legal;
+    legal = 1'b0;
+    if (fmt[2]) begin
+      legal = 1'b0;
+    end else if (type_is_msg(tlp_type)) begin
+      legal = fmt_is_4dw(fmt);
+    end else begin
+      case (tlp_type)
+        TYPE_MEM:    legal = 1'b1;
+        TYPE_MEM_LK: legal = !fmt_has_data(fmt);
+        TYPE_IO,
+        TYPE_CFG0,
+        TYPE_CFG1,
+        TYPE_CPL,
+        TYPE_CPL_LK: legal = !fmt_is_4dw(fmt);
+        TYPE_FETCHADD,
+        TYPE_SWAP,
+        TYPE_CAS:    legal = fmt_has_data(fmt);
+        default:     legal = 1'b0;
+      endcase
+    end
+    return legal;
+  endfunction
+
+  function automatic route_kind_e route_kind(input logic [4:0] tlp_type, input logic [7:0] msg_code);
+    route_kind_e kind;
+    if (type_is_msg(tlp_type)) begin
+      case (tlp_type[2:0])
+        MSG_ROUTE_RC: begin
+          if (msg_code == MSG_CODE_ERR_COR || msg_code == MSG_CODE_ERR_NONFATAL
+              || msg_code == MSG_CODE_ERR_FATAL) begin
+            kind = ROUTE_LOCAL;
+          end else begin
+            kind = ROUTE_UP;
+          end
+        end
+        MSG_ROUTE_ADDR:   kind = ROUTE_ADDR;
+        MSG_ROUTE_ID:     kind = ROUTE_ID;
+        MSG_ROUTE_BCAST:  kind = ROUTE_BCAST;
+        MSG_ROUTE_GATHER: kind = ROUTE_UP;
+        default:          kind = ROUTE_LOCAL;
+      endcase
+    end else if (tlp_type == TYPE_MEM || tlp_type == TYPE_MEM_LK) begin
+      kind = ROUTE_ADDR;
+    end else if (type_is_cpl(tlp_type)) begin
+      kind = ROUTE_ID;
+    end else if (tlp_type == TYPE_CFG0) begin
+      kind = ROUTE_CFG0;
+    end else if (tlp_type == TYPE_CFG1) begin
+      kind = ROUTE_CFG1;
+    end else begin
+      kind = ROUTE_UNSUPP;
+    end
+    return kind;
+  endfunction
+
+  // ==========================================================================
+  // Stage 1: header decode on the DLL's registered beat
+  // ==========================================================================
+  logic       sop1;
+  hdr_info_t  info1;
+  dw_count_t  expected1;
+  route_req_t route_req;
+
+  // Header fields that no check reads are left unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    hdr_dw0_t          dw0;
+    logic [DW_BITS-1:0] dw1;
+    logic [DW_BITS-1:0] dw2;
+    logic [DW_BITS-1:0] dw3;
+    logic [10:0]       length_dw;
+    logic [10:0]       pay_full;
+    logic              vc1;
+    logic              mapped;
+    logic              tc_zero_only;
+
+    sop1 = tlp_i.valid && tlp_i.sop;
+    dw0  = hdr_dw0_t'(tlp_i.data[1]);
+    dw1  = tlp_i.data[2];
+    dw2  = tlp_i.data[3];
+    dw3  = tlp_i.data[4];
+
+    length_dw    = (dw0.length == '0) ? 11'd1024 : {1'b0, dw0.length};
+    pay_full     = fmt_has_data(dw0.fmt) ? length_dw : '0;
+    vc1          = route_i[PORT_ID].vc1_enable && route_i[PORT_ID].vc1_tc_map[dw0.tc];
+    mapped       = vc1 || route_i[PORT_ID].vc0_tc_map[dw0.tc];
+    tc_zero_only = dw0.tlp_type == TYPE_IO || dw0.tlp_type == TYPE_CFG0
+                || dw0.tlp_type == TYPE_CFG1;
+
+    info1              = '0;
+    info1.dws          = {tlp_i.data[5], dw3, dw2, dw1, tlp_i.data[1]};
+    info1.four_dw      = fmt_is_4dw(dw0.fmt);
+    info1.has_data     = fmt_has_data(dw0.fmt);
+    info1.digest       = dw0.td;
+    info1.too_long     = pay_full > 11'(MAX_PAYLOAD_DW);
+    info1.pay_dw       = pay_dw_t'(pay_full);
+    info1.format_bad   = !fmt_type_legal(dw0.fmt, dw0.tlp_type);
+    info1.tc_bad       = !mapped || (tc_zero_only && dw0.tc != '0);
+    info1.vc           = vc_id_t'(vc1);
+    info1.cls          = tlp_class(dw0.fmt, dw0.tlp_type);
+    info1.data_credits = info1.too_long ? '1 : data_credits(info1.pay_dw);
+    info1.order_id     = dw1[31:16];
+
+    expected1 = dw_count_t'(pay_full) + (fmt_is_4dw(dw0.fmt) ? 12'd6 : 12'd5) + dw_count_t'(dw0.td);
+
+    route_req            = '0;
+    route_req.valid      = sop1;
+    route_req.kind       = route_kind(dw0.tlp_type, dw1[7:0]);
+    route_req.addr       = fmt_is_4dw(dw0.fmt) ? {dw2, dw3[31:2], 2'b00} : {32'h0, dw2[31:2], 2'b00};
+    route_req.bus        = dw2[31:24];
+    route_req.source_bus = dw1[31:24];
+    route_req.memory     = dw0.tlp_type == TYPE_MEM || dw0.tlp_type == TYPE_MEM_LK;
+    route_req.completion = type_is_cpl(dw0.tlp_type);
+    route_req.relaxed    = dw0.ro;
+    route_req.tc         = dw0.tc;
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Bytes of TLP content in the beat, without the sequence and LCRC lanes
+  logic [3:0] content_dws;
+
+  always_comb begin
+    logic [3:0] lane_end;
+    logic [3:0] lane_first;
+    lane_end    = tlp_i.eop ? {1'b0, tlp_i.eop_lane} : 4'd8;
+    lane_first  = tlp_i.sop ? 4'd1 : 4'd0;
+    content_dws = (tlp_i.valid && lane_end > lane_first) ? lane_end - lane_first : '0;
+  end
+
+  // ==========================================================================
+  // Route lookup, answers in stage 3
+  // ==========================================================================
+  route_rsp_t route_rsp;
+
+  gsw_tl_route #(
+    .PORT_ID(PORT_ID)
+  ) u_route (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .route_i(route_i),
+    .req_i  (route_req),
+    .rsp_o  (route_rsp)
+  );
+
+  // ==========================================================================
+  // Stage 2: credit charge and length check
+  // ==========================================================================
+  tlp_beat_t  beat2_q;
+  hdr_info_t  info2_q;
+  dw_count_t  expected2_q;
+  fc_charge_t charge_q;
+  beat_idx_t  beat_count_q;
+  dw_count_t  expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat2_q     <= '0;
+      info2_q     <= '0;
+      expected2_q <= '0;
+      charge_q    <= '0;
+    end else begin
+      beat2_q               <= tlp_i;
+      charge_q.valid        <= sop1;
+      charge_q.vc           <= info1.vc;
+      charge_q.cls          <= info1.cls;
+      charge_q.data_credits <= info1.data_credits;
+      if (sop1) begin
+        info2_q     <= info1;
+        expected2_q <= expected1;
+      end
+    end
+  end
+
+  assign charge_o = charge_q;
+
+  logic      sop2;
+  beat_idx_t beat_idx2;
+  dw_count_t expected2;
+  dw_count_t received_dw2;
+  logic      length_bad2;
+
+  always_comb begin
+    sop2         = beat2_q.valid && beat2_q.sop;
+    expected2    = sop2 ? expected2_q : expected_q;
+    if (sop2) begin
+      beat_idx2 = '0;
+    end else if (beat_count_q == '1) begin
+      beat_idx2 = beat_count_q;
+    end else begin
+      beat_idx2 = beat_count_q + 1'b1;
+    end
+    received_dw2 = {1'b0, beat_idx2, 3'b000} + dw_count_t'(beat2_q.eop_lane) + 1'b1;
+    length_bad2  = beat2_q.valid && beat2_q.eop && received_dw2 != expected2;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_count_q <= '0;
+      expected_q   <= '0;
+    end else if (beat2_q.valid) begin
+      beat_count_q <= beat_idx2;
+      expected_q   <= expected2;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: descriptor and cell realignment
+  // ==========================================================================
+  stage_beat_t beat3_q;
+  hdr_info_t  info3_q;
+  beat_idx_t  beat_idx3_q;
+  logic       length_bad3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat3_q       <= '0;
+      info3_q       <= '0;
+      beat_idx3_q   <= '0;
+      length_bad3_q <= 1'b0;
+    end else begin
+      beat3_q.valid <= beat2_q.valid;
+      beat3_q.sop   <= beat2_q.sop;
+      beat3_q.eop   <= beat2_q.eop;
+      beat3_q.data  <= beat2_q.data;
+      beat_idx3_q   <= beat_idx2;
+      length_bad3_q <= length_bad2;
+      if (sop2) begin
+        info3_q <= info2_q;
+      end
+    end
+  end
+
+  logic       sop3;
+  logic       eop3;
+  logic       malformed_hdr;
+  logic       drop_early;
+  dest_id_t   dest;
+  logic       inline_data;
+  tlp_desc_t  desc;
+  tlp_state_t start_state;
+  tlp_state_t tlp_q;
+  tlp_state_t tlp_cur;
+
+  assign sop3 = beat3_q.valid && beat3_q.sop;
+  assign eop3 = beat3_q.valid && beat3_q.eop;
+
+  // Descriptor from the first beat
+  always_comb begin
+    hdr_dw0_t dw0;
+
+    malformed_hdr = info3_q.format_bad || info3_q.too_long || info3_q.tc_bad
+                 || !route_rsp.egr_mapped;
+    drop_early    = malformed_hdr || overflow_i;
+    dest          = drop_early ? dest_id_t'(INTERNAL_DEST) : route_rsp.dest;
+    inline_data   = !drop_early && dest == dest_id_t'(INTERNAL_DEST) && info3_q.pay_dw == pay_dw_t'(1);
+
+    // Type 1 to Type 0
+    dw0 = hdr_dw0_t'(info3_q.dws[0]);
+    if (route_rsp.convert) begin
+      dw0.tlp_type = TYPE_CFG0;
+    end
+    // Cells hold the payload alone, so a TLP with data leaves without its
+    // digest and with TD cleared.
+    if (info3_q.has_data) begin
+      dw0.td = 1'b0;
+    end
+
+    desc         = '0;
+    desc.dws     = info3_q.dws;
+    desc.dws[0]  = dword_t'(dw0);
+    if (!info3_q.four_dw) begin
+      desc.dws[4] = '0;
+    end
+    if (!info3_q.has_data && !info3_q.digest) begin
+      desc.dws[info3_q.four_dw ? 4 : 3] = '0;
+    end
+    desc.dest         = dest;
+    desc.vc           = info3_q.vc;
+    desc.egr_vc       = (dest == dest_id_t'(INTERNAL_DEST)) ? '0 : route_rsp.egr_vc;
+    desc.cls          = info3_q.cls;
+    desc.pay_dw       = drop_early ? '0 : info3_q.pay_dw;
+    desc.data_credits = info3_q.data_credits;
+    desc.inline_data  = inline_data;
+    desc.relaxed      = dw0.ro;
+    desc.id_ordered   = dw0.ido;
+    desc.order_id     = info3_q.order_id;
+    desc.poisoned     = dw0.ep;
+
+    start_state              = '0;
+    start_state.four_dw      = info3_q.four_dw;
+    start_state.target       = (drop_early || inline_data) ? '0
+                             : cell_idx_t'((9'(info3_q.pay_dw) + 9'd7) >> 3);
+    start_state.malformed    = malformed_hdr;
+    start_state.overflow     = overflow_i;
+    start_state.poisoned     = dw0.ep;
+    start_state.unsupported  = route_rsp.unsupported;
+    start_state.vc           = info3_q.vc;
+    start_state.cls          = info3_q.cls;
+    start_state.data_credits = info3_q.data_credits;
+    start_state.hdr          = info3_q.dws[HDR_LOG_DWS-1:0];
+    if (!info3_q.four_dw) begin
+      start_state.hdr[3] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tlp_q <= '0;
+    end else if (sop3) begin
+      tlp_q <= start_state;
+    end
+  end
+
+  assign tlp_cur = sop3 ? start_state : tlp_q;
+
+  // Payload DW k goes to cell k/8, lane k%8
+  function automatic beat_data_t realign(input beat_data_t upper, input beat_data_t lower,
+                                         input logic four_dw);
+    logic [2*LANES-1:0][DW_BITS-1:0] joined;
+    joined[LANES-1:0]       = upper;
+    joined[2*LANES-1:LANES] = lower;
+    joined = four_dw ? joined >> (5 * DW_BITS) : joined >> (4 * DW_BITS);
+    return joined[LANES-1:0];
+  endfunction
+
+  beat_data_t prev_data_q;
+  ing_cell_t  body_cell;
+  ing_cell_t  tail_cell;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_data_q <= '0;
+    end else if (beat3_q.valid) begin
+      prev_data_q <= beat3_q.data;
+    end
+  end
+
+  always_comb begin
+    body_cell       = '0;
+    body_cell.valid = beat3_q.valid && !beat3_q.sop
+                   && beat_idx3_q <= beat_idx_t'(tlp_cur.target);
+    body_cell.data  = realign(prev_data_q, beat3_q.data, tlp_cur.four_dw);
+    body_cell.first = beat_idx3_q == beat_idx_t'(1);
+
+    tail_cell       = '0;
+    tail_cell.valid = eop3 && beat_idx3_q < beat_idx_t'(tlp_cur.target);
+    tail_cell.data  = realign(beat3_q.data, '0, tlp_cur.four_dw);
+    tail_cell.first = beat_idx3_q == '0;
+    tail_cell.last  = 1'b1;
+
+    body_cell.last  = beat_idx3_q == beat_idx_t'(tlp_cur.target) || (eop3 && !tail_cell.valid);
+  end
+
+  // An end beat with two cells leaves its tail for the next cycle
+  ing_cell_t hold_q;
+  tag_t      hold_tag_q;
+  ing_cell_t cell_out;
+  tag_t      cell_out_tag;
+  ing_cell_t hold_d;
+  tag_t      tag_q;
+  tag_t      tag_cur;
+
+  assign tag_cur = sop3 ? tag_q + 1'b1 : tag_q;
+
+  always_comb begin
+    cell_out     = '0;
+    cell_out_tag = tag_cur;
+    hold_d       = '0;
+    if (hold_q.valid) begin
+      cell_out     = hold_q;
+      cell_out_tag = hold_tag_q;
+      hold_d       = body_cell.valid ? body_cell : tail_cell;
+    end else if (body_cell.valid) begin
+      cell_out = body_cell;
+      hold_d   = tail_cell;
+    end else begin
+      cell_out = tail_cell;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q     <= '0;
+      hold_tag_q <= '0;
+      tag_q      <= '0;
+    end else begin
+      hold_q     <= hold_d;
+      hold_tag_q <= tag_cur;
+      tag_q      <= tag_cur;
+    end
+  end
+
+  // ==========================================================================
+  // Core outputs
+  // ==========================================================================
+  // Descriptors and cells queue apart and leave in TLP order. A descriptor
+  // waits until every cell of older TLPs has left and a cell waits for its own
+  // descriptor, so no cycle mixes two TLPs.
+  tagged_cell_t cell_in;
+  tagged_cell_t cell_head;
+  tagged_desc_t desc_in;
+  tagged_desc_t desc_head;
+  logic         cell_empty;
+  logic         cell_full;
+  logic         desc_empty;
+  logic         desc_full;
+  logic         emit_desc;
+  logic         emit_cell;
+  logic         older_cells;
+  tag_t         desc_out_tag_q;
+
+  always_comb begin
+    cell_in          = '0;
+    cell_in.tag      = cell_out_tag;
+    cell_in.first    = cell_out.first;
+    cell_in.last     = cell_out.last;
+    cell_in.data     = cell_out.data;
+    desc_in          = '0;
+    desc_in.tag      = tag_cur;
+    desc_in.no_cells = tlp_cur.target == '0;
+    desc_in.desc     = desc;
+  end
+
+  logic [$clog2(OUT_DEPTH+1)-1:0] cell_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] desc_count;
+
+  gsw_fifo #(
+    .DEPTH(OUT_DEPTH),
+    .T    (tagged_cell_t)
+  ) u_cell_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(1'b0),
+    .push_i (cell_out.valid),
+    .data_i (cell_in),
+    .full_o (cell_full),
+    .pop_i  (emit_cell),
+    .data_o (cell_head),
+    .empty_o(cell_empty),
+    .count_o(cell_count)
+  );
+
+  gsw_fifo #(
+    .DEPTH(OUT_DEPTH),
+    .T    (tagged_desc_t)
+  ) u_desc_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(1'b0),
+    .push_i (sop3),
+    .data_i (desc_in),
+    .full_o (desc_full),
+    .pop_i  (emit_desc),
+    .data_o (desc_head),
+    .empty_o(desc_empty),
+    .count_o(desc_count)
+  );
+
+  assign older_cells = !cell_empty && cell_head.tag == desc_out_tag_q;
+  assign emit_desc   = !desc_empty && !older_cells;
+  assign emit_cell   = !cell_empty && (cell_head.tag == desc_out_tag_q
+                                       || (emit_desc && cell_head.tag == desc_head.tag));
+
+  ing_cell_t cell_q;
+  ing_desc_t desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_q         <= '0;
+      desc_q         <= '0;
+      desc_out_tag_q <= '1;
+    end else begin
+      cell_q.valid <= emit_cell;
+      if (emit_cell) begin
+        cell_q.first <= cell_head.first;
+        cell_q.last  <= cell_head.last;
+        cell_q.data  <= cell_head.data;
+      end
+      desc_q.valid <= emit_desc;
+      if (emit_desc) begin
+        desc_q.desc    <= desc_head.desc;
+        desc_out_tag_q <= desc_head.tag;
+      end
+    end
+  end
+
+  assign ing_cell_o = cell_q;
+  assign ing_desc_o = desc_q;
+
+  // ==========================================================================
+  // End status
+  // ==========================================================================
+  result_t     result_in;
+  result_t     result_head;
+  end_status_e verdict_head;
+  logic        result_empty;
+  logic        verdict_empty;
+  logic        result_full;
+  logic        verdict_full;
+  logic        end_pop;
+
+  always_comb begin
+    result_in              = '0;
+    result_in.malformed    = tlp_cur.malformed || length_bad3_q;
+    result_in.overflow     = tlp_cur.overflow;
+    result_in.poisoned     = tlp_cur.poisoned;
+    result_in.unsupported  = tlp_cur.unsupported;
+    result_in.vc           = tlp_cur.vc;
+    result_in.cls          = tlp_cur.cls;
+    result_in.data_credits = tlp_cur.data_credits;
+    result_in.hdr          = tlp_cur.hdr;
+  end
+
+  logic [$clog2(FIFO_DEPTH+1)-1:0] result_count;
+  logic [$clog2(FIFO_DEPTH+1)-1:0] verdict_count;
+
+  gsw_fifo #(
+    .DEPTH(FIFO_DEPTH),
+    .T    (result_t)
+  ) u_result_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(1'b0),
+    .push_i (eop3),
+    .data_i (result_in),
+    .full_o (result_full),
+    .pop_i  (end_pop),
+    .data_o (result_head),
+    .empty_o(result_empty),
+    .count_o(result_count)
+  );
+
+  gsw_fifo #(
+    .DEPTH(FIFO_DEPTH),
+    .T    (end_status_e)
+  ) u_verdict_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(1'b0),
+    .push_i (verdict_i.valid),
+    .data_i (verdict_i.status),
+    .full_o (verdict_full),
+    .pop_i  (end_pop),
+    .data_o (verdict_head),
+    .empty_o(verdict_empty),
+    .count_o(verdict_count)
+  );
+
+  // TLPs whose last cell has left, so an end never overtakes its own cells
+  logic [DONE_CNT_W-1:0] done_count_q;
+  logic                  done_inc;
+
+  assign done_inc = (emit_cell && cell_head.last) || (emit_desc && desc_head.no_cells);
+  assign end_pop  = !result_empty && !verdict_empty && done_count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_count_q <= '0;
+    end else begin
+      done_count_q <= done_count_q + DONE_CNT_W'(done_inc) - DONE_CNT_W'(end_pop);
+    end
+  end
+
+  end_status_e status;
+  logic        link_good;
+
+  always_comb begin
+    link_good = verdict_head == END_GOOD;
+    if (!link_good) begin
+      status = verdict_head;
+    end else if (result_head.overflow) begin
+      status = END_BAD;
+    end else if (result_head.malformed) begin
+      status = END_MALFORMED;
+    end else begin
+      status = END_GOOD;
+    end
+  end
+
+  ing_end_t   end_q;
+  fc_charge_t received_q;
+  port_err_t  err_d;
+  port_err_t  err_q;
+  logic       tlp_rx_q;
+  logic [5:0] bytes_rx_q;
+
+  always_comb begin
+    err_d               = '0;
+    err_d.rx_overflow   = link_good && result_head.overflow;
+    err_d.malformed     = status == END_MALFORMED;
+    err_d.poisoned      = status == END_GOOD && result_head.poisoned;
+    err_d.unsupported   = status == END_GOOD && result_head.unsupported;
+    err_d.hdr_log_valid = err_d.rx_overflow || err_d.malformed || err_d.poisoned
+                       || err_d.unsupported;
+    err_d.hdr_log       = result_head.hdr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_q      <= '0;
+      received_q <= '0;
+      err_q      <= '0;
+      tlp_rx_q   <= 1'b0;
+      bytes_rx_q <= '0;
+    end else begin
+      end_q.valid      <= end_pop;
+      received_q.valid <= end_pop && link_good && !result_head.overflow;
+      tlp_rx_q         <= end_pop && status == END_GOOD;
+      bytes_rx_q       <= {content_dws, 2'b00};
+      if (end_pop) begin
+        end_q.status            <= status;
+        received_q.vc           <= result_head.vc;
+        received_q.cls          <= result_head.cls;
+        received_q.data_credits <= result_head.data_credits;
+        err_q                   <= err_d;
+      end else begin
+        err_q <= '0;
+      end
+    end
+  end
+
+  assign ing_end_o  = end_q;
+  assign received_o = received_q;
+  assign err_o      = err_q;
+  assign tlp_rx_o   = tlp_rx_q;
+  assign bytes_rx_o = bytes_rx_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  logic                  in_tlp_q;
+  logic [OPEN_CNT_W-1:0] open_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_tlp_q     <= 1'b0;
+      open_count_q <= '0;
+    end else begin
+      if (tlp_i.valid) begin
+        in_tlp_q <= !tlp_i.eop;
+      end
+      open_count_q <= open_count_q + OPEN_CNT_W'(desc_q.valid) - OPEN_CNT_W'(end_q.valid);
+    end
+  end
+
+  `GSW_ASSERT(rx_sop_outside_tlp, tlp_i.valid && tlp_i.sop |-> !in_tlp_q)
+  `GSW_ASSERT(rx_body_inside_tlp, tlp_i.valid && !tlp_i.sop |-> in_tlp_q)
+  `GSW_ASSERT(rx_route_aligned, route_rsp.valid == sop3)
+  `GSW_ASSERT(rx_hold_no_overflow, !(hold_q.valid && body_cell.valid && tail_cell.valid))
+  `GSW_ASSERT(rx_cell_room, cell_out.valid |-> !cell_full)
+  `GSW_ASSERT(rx_desc_room, sop3 |-> !desc_full)
+  `GSW_ASSERT(rx_out_lag_bounded, cell_count <= 2 && desc_count <= 2)
+  `GSW_ASSERT(rx_verdict_lead, verdict_count <= result_count + 2)
+  `GSW_ASSERT(rx_one_tlp_a_cycle, ing_desc_o.valid && ing_cell_o.valid |-> ing_cell_o.first)
+  `GSW_ASSERT(rx_result_room, eop3 |-> !result_full)
+  `GSW_ASSERT(rx_verdict_room, verdict_i.valid |-> !verdict_full)
+  `GSW_ASSERT(rx_end_after_desc, end_q.valid |-> open_count_q != '0 || desc_q.valid)
+  `GSW_ASSERT(rx_nullify_at_end, beat2_q.valid && beat2_q.nullify |-> beat2_q.eop)
+  `GSW_ASSERT(rx_done_no_wrap, done_count_q != '1)
+  `GSW_ASSERT(rx_inline_single_dw, desc_q.valid && desc_q.desc.inline_data
+                                   |-> desc_q.desc.pay_dw == pay_dw_t'(1))
+  `GSW_ASSERT_KNOWN(rx_cell_valid_known, ing_cell_o.valid)
+  `GSW_ASSERT_KNOWN(rx_desc_valid_known, ing_desc_o.valid)
+  `GSW_ASSERT_KNOWN(rx_end_valid_known, ing_end_o.valid)
+  `GSW_COVER(rx_cell_held, hold_q.valid)
+  `GSW_COVER(rx_malformed_end, ing_end_o.valid && ing_end_o.status == END_MALFORMED)
+
+endmodule
