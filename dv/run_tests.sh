@@ -5,8 +5,9 @@
 # usage: run_tests.sh OUTDIR JOBS SIM_RUN
 #   Every line of dv/tests/tests.list and dv/unit/*/tests.list is
 #   "NAME TOP SEED [PLUSARGS...]". Top-level tests also run from a random start
-#   state and in Verilator. A failing test named in dv/known_issues.txt is
-#   recorded as KNOWN, not FAIL.
+#   state and in Verilator. A test passes when it exits cleanly and prints
+#   "RESULT: PASS NAME" with its own name. A failing test named in
+#   dv/known_issues.txt is recorded as KNOWN, not FAIL.
 set -uo pipefail
 
 outdir=$1
@@ -18,7 +19,7 @@ mkdir -p "$outdir/logs"
 # Runs: NAME FILELIST TOP SEED INIT PLUSARGS
 runs=$outdir/runs.txt
 : > "$runs"
-for list in "$dv"/tests/tests.list "$dv"/unit/*/tests.list; do
+for list in "$dv"/tests/tests.list "$dv"/bfm/tests.list "$dv"/unit/*/tests.list; do
   [[ -f $list ]] || continue
   listdir=$(dirname "$list")
   filelist=$listdir/files.f
@@ -60,7 +61,9 @@ run_one() {
   else
     (cd "$outdir" && timeout 1200 "$sim_run" "$filelist" "$top" "$seed" "$init" "$@") > "$log" 2>&1 || status=$?
   fi
-  if [[ $status -eq 0 ]] && grep -q "^RESULT: PASS" "$log" && ! grep -q "^RESULT: FAIL" "$log"; then
+  local base=${name%.rinit}
+  base=${base%.vl}
+  if [[ $status -eq 0 ]] && grep -q -x "RESULT: PASS $base" "$log" && ! grep -q "^RESULT: FAIL" "$log"; then
     echo "PASS $name"
   else
     echo "FAIL $name"
