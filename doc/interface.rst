@@ -149,7 +149,8 @@ every TLP up to *s*. An accepted Nak purges up to *s* and then replays every
 remaining TLP in order, so a Nak naming ACKD_SEQ replays everything. The replay
 timer (default 300 cycles) replays all unacknowledged TLPs when it expires. A
 Nak received during a replay purges and restarts the replay after the TLP being
-sent. An Ack received during a replay purges but does not shorten the replay,
+sent. An Ack received during a replay that purges every TLP ends the replay after
+the TLP being sent. One that leaves TLPs unacknowledged lets the replay go on,
 so TLPs it acknowledged can still be resent and are then discarded as
 duplicates. REPLAY_NUM counts replays and is cleared by an Ack or Nak that
 purges. When it rolls over from 3 to 0, ``retrain_req_o`` is asserted for one

@@ -37,13 +37,13 @@ Freedom from deadlock               rumur's stuttering check, with runs restarti
 
 The model explores 97,279 states. Its findings are below.
 
-* An Ack that arrives during a replay can purge TLPs that the replay has not
-  yet resent. The model first resent entries that were no longer in its
-  buffer. The transmit DLL instead finishes the replay it has started: no new
-  TLP is written to the replay RAM during a replay, so the words it reads are
-  intact, and the receiver discards the purged TLPs as duplicates and
-  acknowledges them. The model now ends the replay in that case, which is the
-  other permitted behaviour.
+* An Ack that arrives during a replay and purges every TLP still to be
+  replayed must end the replay. Without that, the model resent entries that
+  were no longer in its buffer. The transmit DLL stops the replay after the TLP
+  being sent when an Ack purges everything. An Ack that purges only part lets
+  the replay go on: no new TLP is written to the replay RAM during a replay, so
+  the words it reads are intact, and the receiver discards the purged TLPs as
+  duplicates.
 * With the window rule taken as a strict comparison, an Ack or Nak naming
   ACKD_SEQ (which a receiver sends after a bad TLP) is rejected as a protocol
   error. The rule therefore includes ACKD_SEQ.

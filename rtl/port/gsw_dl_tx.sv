@@ -498,7 +498,8 @@ module gsw_dl_tx
   logic replay_stop;
   logic purge_busy;
 
-  assign replay_stop = replay_init && replay_busy;
+  // An Ack that purges everything also ends a replay in progress
+  assign replay_stop = (replay_init || (ev_ack_purge_q && !ev_remaining_q)) && replay_busy;
   assign replay_go   = active_q && replay_pending_q && !replay_busy && !purge_busy
                     && !in_tlp_q && !token_pending_q;
 
