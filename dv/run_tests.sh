@@ -6,7 +6,7 @@
 #   Every line of dv/tests/tests.list and dv/unit/*/tests.list is
 #   "NAME TOP SEED [PLUSARGS...]". Top-level tests also run from a random start
 #   state and in Verilator. A test passes when it exits cleanly and prints
-#   "RESULT: PASS NAME" with its own name. A failing test named in
+#   "RESULT: PASS NAME" with its own name or the name given by +TEST. A failing test named in
 #   dv/known_issues.txt is recorded as KNOWN, not FAIL.
 set -uo pipefail
 
@@ -63,7 +63,12 @@ run_one() {
   fi
   local base=${name%.rinit}
   base=${base%.vl}
-  if [[ $status -eq 0 ]] && grep -q -x "RESULT: PASS $base" "$log" && ! grep -q "^RESULT: FAIL" "$log"; then
+  local arg selected=$base
+  for arg in "$@"; do
+    [[ $arg == +TEST=* ]] && selected=${arg#+TEST=}
+  done
+  if [[ $status -eq 0 ]] && grep -q -x -E "RESULT: PASS ($base|$selected)" "$log" &&
+     ! grep -q "^RESULT: FAIL" "$log"; then
     echo "PASS $name"
   else
     echo "FAIL $name"

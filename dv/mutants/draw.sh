@@ -20,24 +20,24 @@ table=$here/table.tsv
 
 # Fixed operator list: old text, new text
 operators=(
-  ' == |'' != '
-  ' != |'' == '
-  ' && |'' || '
-  ' || |'' && '
-  " < |"' <= '
-  " > |"' >= '
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  " + 1|"' - 1'
-  "'0;|'1;"
-  "(!|("
+  " == @ != "
+  " != @ == "
+  " && @ || "
+  " || @ && "
+  " < @ <= "
+  " > @ >= "
+  "1'b1@1'b0"
+  "1'b0@1'b1"
+  " + 1@ - 1"
+  "'0;@'1;"
+  "(!@("
 )
 
 candidates() {
   local file
   for file in "$@"; do
     grep -n -v -E '^\s*(//|`|assert|cover|\$)' "$root/$file" |
-      grep -v -E 'GSW_ASSERT|GSW_COVER|localparam|parameter|typedef' |
+      grep -v -E 'GSW_ASSERT|GSW_COVER|localparam|parameter|typedef|rst_n' |
       sed "s|^|$file:|"
   done
 }
@@ -45,7 +45,7 @@ candidates() {
 pick_operator() {
   local text=$1 entry old
   for entry in "${operators[@]}"; do
-    old=${entry%%|*}
+    old=${entry%%@*}
     if [[ $text == *"$old"* ]]; then
       echo "$entry"
       return 0
@@ -54,12 +54,13 @@ pick_operator() {
   return 1
 }
 
-next_id=$(( $(grep -c -v '^#' "$table" 2> /dev/null || echo 0) + 1 ))
+next_id=$(( $(grep -c -v '^#' "$table" || true) + 1 ))
 control=$(( (count + 1) / 2 ))
 data=$(( count - control ))
 
 draw_class() {
   local class=$1 wanted=$2 pattern=$3
+  shift 3
   local found=0
   while IFS= read -r row && (( found < wanted )); do
     local file=${row%%:*}
@@ -70,12 +71,11 @@ draw_class() {
     local entry
     entry=$(pick_operator "$text") || continue
     printf '%d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$class" \
-      "${entry%%|*}" "${entry#*|}" "$test" >> "$table"
+      "${entry%%@*}" "${entry#*@}" "$test" >> "$table"
     next_id=$((next_id + 1))
     found=$((found + 1))
   done < <(candidates "$@" | grep -E "$pattern" | shuf --random-source=<(yes "$seed"))
 }
 
-shift 0
 draw_class control "$control" 'if \(|case|state|_valid|enable| \? ' "$@"
 draw_class data "$data" '^[^:]+:[0-9]+:[^?]*$' "$@"
