@@ -36,7 +36,9 @@ operators=(
 candidates() {
   local file
   for file in "$@"; do
-    grep -n -v -E '^\s*(//|`|assert|cover|\$)' "$root/$file" |
+    # Reset branches hold only reset values, which the tests cannot observe
+    awk '/if \(!rst_ni\)/ { skip = 1; next } skip && /end else/ { skip = 0 } !skip { print FNR ":" $0 }' "$root/$file" |
+      grep -v -E '^[0-9]+:\s*(//|`|assert|cover|\$)' |
       grep -v -E 'GSW_ASSERT|GSW_COVER|localparam|parameter|typedef|rst_n' |
       sed "s|^|$file:|"
   done

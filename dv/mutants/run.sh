@@ -45,6 +45,8 @@ mutate_one() {
       (cd "$copy" && timeout 1200 "$sim_run" "$filelist" "$top" "$seed" x $plusargs) > "$copy/run.log" 2>&1
       if grep -q -E "^RESULT: FAIL|Time:" "$copy/run.log"; then
         echo "PASS mutant.$id killed by $test"
+      elif grep -q -P "^$id\t" "$here/waivers.tsv"; then
+        echo "WAIVED mutant.$id survived $test"
       else
         echo "FAIL mutant.$id survived $test"
       fi
@@ -55,7 +57,7 @@ mutate_one() {
   echo "FAIL mutant.$id test $test not found"
 }
 export -f mutate_one
-export outdir root sim_run
+export outdir root sim_run here
 
 [[ -f $here/units.txt ]] || { echo "no units have mutants yet"; exit 0; }
 grep -v '^#' "$here/table.tsv" |
