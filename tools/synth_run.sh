@@ -1,0 +1,151 @@
+#!/usr/bin/env bash
+# ============================================================================
+# synth_run.sh : synthesis of one slice with timing summary
+# ============================================================================
+# usage: synth_run.sh FILELIST TOP SDC OUTDIR
+set -euo pipefail
+
+filelist=$(realpath "$1")
+top=$2
+sdc=$(realpath "$3")
+out=$4
+
+: "${SYNTH_LIBS:?}"
+: "${SYNTH_MACRO_LIBS:=}"
+: "${SYNTH_LEFS:=}"
+: "${SYNTH_DONT_USE:=}"
+: "${SYNTH_DEFINES:=}"
+: "${SYNTH_THREADS:=4}"
+: "${SYNTH_EFFORT:=medium}"
+: "${SYNTH_PATHS:=20}"
+
+mkdir -p "$out"
+out=$(realpath "$out")
+rm -f "$out/summary.txt" "$out/netlist.v"
+
+# ----------------------------------------------------------------------------
+# Script
+# ----------------------------------------------------------------------------
+cat > "$out/synth.tcl" <<EOF
+set top      $top
+set out      $out
+set filelist $filelist
+
+# File list reader: -F nests relative to the list, +incdir+ adds a folder
+set sources  {}
+set includes {}
+proc read_list {path} {
+  global sources includes
+  set base [file dirname \$path]
+  set chan [open \$path r]
+  set words {}
+  foreach line [split [read \$chan] "\n"] {
+    regsub {//.*\$} \$line {} line
+    regsub {#.*\$} \$line {} line
+    lappend words {*}\$line
+  }
+  close \$chan
+  for {set i 0} {\$i < [llength \$words]} {incr i} {
+    set word [lindex \$words \$i]
+    if {\$word eq "-F" || \$word eq "-f"} {
+      incr i
+      read_list [file join \$base [lindex \$words \$i]]
+    } elseif {[string match "+incdir+*" \$word]} {
+      foreach dir [lrange [split \$word +] 2 end] {
+        if {\$dir ne ""} { lappend includes [file join \$base \$dir] }
+      }
+    } else {
+      lappend sources [file join \$base \$word]
+    }
+  }
+}
+read_list \$filelist
+
+set_thread_count $SYNTH_THREADS
+
+# Libraries: standard cells first for their units, macros last
+read_liberty -dont_use {$SYNTH_DONT_USE} {$SYNTH_LIBS $SYNTH_MACRO_LIBS}
+foreach lef {$SYNTH_LEFS} {
+  if {[string match "*tech*" \$lef]} { read_lef -tech \$lef } else { read_lef -library \$lef }
+}
+
+set rtl_options [list -top \$top]
+foreach dir \$includes { lappend rtl_options -include \$dir }
+foreach define {$SYNTH_DEFINES} { lappend rtl_options -define \$define }
+read_rtl {*}\$rtl_options \$sources
+set_design_rules -same_polarity
+link_design \$top
+
+read_sdc $sdc
+
+synthesize -effort $SYNTH_EFFORT
+write_netlist \$out/netlist.v
+
+# Reports
+report_results
+report_memories
+report_cell_usage > \$out/cells.rpt
+report_checks -path_count $SYNTH_PATHS > \$out/paths.rpt
+report_checks -path_count 100000 -slack_max 0 -format end > \$out/failing.rpt
+
+report_estimate -path_count 4 > \$out/estimate.rpt
+
+set area 0.0
+set macros 0
+set cells [get_cells *]
+foreach cell \$cells {
+  set area [expr {\$area + [get_property \$cell area]}]
+  if {[get_property \$cell is_macro]} { incr macros }
+}
+
+set chan [open \$out/figures.txt w]
+puts \$chan [format "%-16s %s"   slice        \$top]
+puts \$chan [format "%-16s %d"   cells        [llength \$cells]]
+puts \$chan [format "%-16s %d"   macros       \$macros]
+puts \$chan [format "%-16s %.1f" area_um2     \$area]
+puts \$chan [format "%-16s %.1f" sta_wns_ps   [worst_slack -max]]
+puts \$chan [format "%-16s %.1f" sta_tns_ps   [total_negative_slack -max]]
+close \$chan
+EOF
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+(cd "$out" && gatesyn synth.tcl) > "$out/synth.log" 2>&1 || {
+  echo "synthesis of $top stopped, see $out/synth.log" >&2
+  grep -E "ERROR|Error" "$out/synth.log" | head -n 20 >&2 || true
+  exit 1
+}
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+# The result note gives the slack by the layout estimate; the timing report
+# gives it with ideal clocks and unbuffered wires. Both must be met.
+grep -E "FLOW-04[0-6]" "$out/synth.log" > "$out/flow_notes.txt" || true
+result=$(grep -F "[FLOW-040]" "$out/synth.log" | tail -n 1 || true)
+if [[ $result =~ met\ with\ ([0-9.]+)\ ps ]]; then
+  estimate_slack=${BASH_REMATCH[1]}
+elif [[ $result =~ (missed|short)[^0-9]*([0-9.]+)\ ps ]]; then
+  estimate_slack=-${BASH_REMATCH[2]}
+else
+  estimate_slack=unknown
+fi
+sta_slack=$(awk '$1 == "sta_wns_ps" {print $2}' "$out/figures.txt")
+failing=$(grep -c "^Endpoint" "$out/failing.rpt" || true)
+
+verdict=PASS
+if [[ $estimate_slack == unknown ]] \
+   || awk -v a="$estimate_slack" -v b="$sta_slack" 'BEGIN {exit !(a < 0 || b < 0)}'; then
+  verdict=FAIL
+fi
+
+{
+  cat "$out/figures.txt"
+  printf '%-16s %s\n' failing_ends "$failing"
+  printf '%-16s %s\n' est_slack_ps "$estimate_slack"
+  printf '%-16s %s\n' timing "$verdict"
+} > "$out/summary.txt"
+
+cat "$out/summary.txt"
+[[ $verdict == PASS ]]
