@@ -7,6 +7,7 @@ BUILD := $(ROOT)/build
 JOBS  ?= $(shell nproc)
 
 include tools/tools.mk
+include syn/synth.mk
 
 BUILDS := gsw_top gsw_port gsw_core gsw_ctrl
 

@@ -1,0 +1,55 @@
+# ============================================================================
+# gsw.sdc : timing constraints shared by every slice
+# ============================================================================
+
+# The ASAP7 libraries give time in picoseconds and load in femtofarads.
+
+# ----------------------------------------------------------------------------
+# Budgets
+# ----------------------------------------------------------------------------
+set clock_period       2222
+set clock_uncertainty  50
+set clock_hold_margin  10
+set clock_slew         20
+
+# A slice port faces a register in the neighbouring slice: its clock to
+# output, or its setup, plus the wire and repeaters between the slices.
+set input_delay_max    400
+set input_delay_min    40
+set output_delay_max   400
+set output_delay_min   -10
+
+set port_driver        BUFx2_ASAP7_75t_R
+set port_load          4.0
+
+# ----------------------------------------------------------------------------
+# Clock
+# ----------------------------------------------------------------------------
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+set_clock_uncertainty -setup $clock_uncertainty [get_clocks clk_i]
+set_clock_uncertainty -hold $clock_hold_margin [get_clocks clk_i]
+set_clock_transition $clock_slew [get_clocks clk_i]
+
+# ----------------------------------------------------------------------------
+# Ports
+# ----------------------------------------------------------------------------
+# The reset comes from the synchronizer register in the top level, so it has
+# the same budget as a data input.
+set_input_delay -clock clk_i -max $input_delay_max [all_inputs -no_clocks]
+set_input_delay -clock clk_i -min $input_delay_min [all_inputs -no_clocks]
+set_output_delay -clock clk_i -max $output_delay_max [all_outputs]
+set_output_delay -clock clk_i -min $output_delay_min [all_outputs]
+
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+# Until placement the reset net is one unbuffered net that reaches every
+# register, so its recovery and removal checks are not timed before the
+# placer has buffered it. Layout sets GSW_RESET_PLACED in the environment to
+# time them from placement on.
+if {![info exists ::env(GSW_RESET_PLACED)]} {
+  set_false_path -from [get_ports rst_ni] -to [all_registers -async_pins]
+}

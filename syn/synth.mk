@@ -1,0 +1,49 @@
+# ============================================================================
+# synth.mk : full-size synthesis of the slices at the slow corner
+# ============================================================================
+
+SYNTH_RUN      ?= $(ROOT)/tools/synth_run.sh
+SYNTH_SLICES   := gsw_port gsw_core gsw_ctrl
+SYNTH_SDC      := $(ROOT)/syn/gsw.sdc
+SYNTH_BUILD    := $(BUILD)/syn
+
+# ----------------------------------------------------------------------------
+# ASAP7 slow corner
+# ----------------------------------------------------------------------------
+ASAP7_DIR      ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR  := $(ASAP7_DIR)/lib/NLDM
+ASAP7_MACROS   := fakeram7_256x256 fakeram7_128x64 fakeregfile_128x64
+
+export SYNTH_LIBS       := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz \
+                             INVBUF_RVT_SS_nldm_220122.lib.gz \
+                             OA_RVT_SS_nldm_211120.lib.gz \
+                             SEQ_RVT_SS_nldm_220123.lib \
+                             SIMPLE_RVT_SS_nldm_211120.lib.gz, \
+                             $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group))
+export SYNTH_MACRO_LIBS := $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+export SYNTH_LEFS       := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+                           $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+                           $(foreach macro,$(ASAP7_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
+export SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+export SYNTH_DEFINES    := GSW_RAM_MACROS
+export SYNTH_THREADS    ?= 4
+
+.PHONY: synth $(addprefix synth-,$(SYNTH_SLICES))
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+# Every slice is run before the result is judged, so one failure still leaves
+# the figures of the others.
+synth:
+	@mkdir -p $(SYNTH_BUILD)
+	@status=0; \
+	for top in $(SYNTH_SLICES); do \
+	  $(SYNTH_RUN) $(ROOT)/rtl/$$top.f $$top $(SYNTH_SDC) $(SYNTH_BUILD)/$$top \
+	    > /dev/null || status=1; \
+	done; \
+	cat $(SYNTH_BUILD)/*/summary.txt 2>/dev/null; \
+	exit $$status
+
+$(addprefix synth-,$(SYNTH_SLICES)): synth-%:
+	@$(SYNTH_RUN) $(ROOT)/rtl/$*.f $* $(SYNTH_SDC) $(SYNTH_BUILD)/$*
