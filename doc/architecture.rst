@@ -84,7 +84,7 @@ nullified, is nullified at the egress and discarded.
 
 Payload is held in 8,192 cells of 32 bytes, in 16 single-port banks of 512
 rows. A cell address is ``{bank[3:0], row[8:0]}``. Payload DW *k* of a TLP is
-placed in cell *k*/8 at lane *k*%8, so the ingress realigns by the header length
+placed in cell *k* / 8 at lane *k* mod 8, so the ingress realigns by the header length
 and the egress realigns back. Headers never occupy cells.
 
 The egress read engines register their read requests, and a requested bank is
@@ -121,7 +121,7 @@ its queue and that entry's scheduling fields.
 =====================
 
 Each ingress port owns 512 reserved cells and its header partition, and 4,096
-cells are shared. A TLP with *d* data credits uses at most (*d*+1)/2 cells, so
+cells are shared. A TLP with *d* data credits uses at most (*d* + 1) / 2 cells, so
 the reserve backs the whole initial advertisement (exactly 512 cells with the
 credits of :doc:`interface` 3.5.1).
 

@@ -2,9 +2,9 @@
 .. interface.rst : ports, wire formats and observable behaviour
 .. ============================================================================
 
-=========================
-3 Interface Specification
-=========================
+===========
+3 Interface
+===========
 
 The switch has one clock, one reset, eight PHY interfaces, seven sets of slot
 signals and one AXI4-Lite management slave. Port 0 is the upstream port and

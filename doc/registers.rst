@@ -1,9 +1,9 @@
-=====================================
-Gamelan-PCIeSW Registers
-=====================================
+===========
+4 Registers
+===========
 
-1 Management Interface
-======================
+4.1 Management Interface
+========================
 
 The switch is managed through a 32-bit AXI4-Lite slave with a 16-bit byte address.
 Every register is one aligned 32-bit word. Address bits 1:0 are ignored, and the
@@ -15,10 +15,10 @@ The regions of the management address space are listed below.
 =================  ==========================================================
 Address            Region
 =================  ==========================================================
-0x0000 to 0x00FF   Global registers (section 2)
-0x1000 to 0x17FF   Port registers, 0x100 bytes per port (section 3)
+0x0000 to 0x00FF   Global registers (section 4.2)
+0x1000 to 0x17FF   Port registers, 0x100 bytes per port (section 4.3)
 0x8000 to 0xFFFF   Configuration space window, 0x1000 bytes per bridge
-                   (section 4)
+                   (section 4.4)
 =================  ==========================================================
 
 An access to an address that no table below names completes with SLVERR. Read data
@@ -26,8 +26,8 @@ is then zero and a write changes nothing. Every named register, and every offset
 the configuration space window, completes with OKAY. A write to a read-only register
 or field is accepted with OKAY and ignored.
 
-1.1 Handshakes
---------------
+4.1.1 Handshakes
+----------------
 
 The slave accepts one write and one read at a time, and the two proceed
 independently. AWREADY and WREADY are asserted together for one cycle, in the cycle
@@ -44,15 +44,15 @@ reset is accepted later and completes normally.
 A read returns the register value after every write whose write handshake took place
 before the read address handshake.
 
-1.2 Reset
----------
+4.1.2 Reset
+-----------
 
 Every management register and counter returns to its reset value on a core reset.
-The configuration space of the bridges is also reset by the events in section 4.7,
+The configuration space of the bridges is also reset by the events in section 4.4.7,
 which leave the registers of sections 2 and 3 unchanged.
 
-2 Global Registers
-==================
+4.2 Global Registers
+====================
 
 The global registers hold the identification, the data link timer limits, the
 summary of the port states and the counters of the internal function.
@@ -91,8 +91,8 @@ Bit    Field       Description
 3      reserved    Reads as zero
 =====  ==========  ==========================================
 
-2.1 Counters
-------------
+4.2.1 Counters
+--------------
 
 Every counter in this document is 32 bits wide, counts up and wraps from 0xFFFFFFFF
 to zero. A counter shows an event two cycles after the event is flagged. Counters
@@ -108,8 +108,8 @@ internal function, and generated completions discarded because their port left
 DL_Active before they were sent. The message counters count messages routed to the
 internal function. A broadcast message is counted as INT_MSG_BCAST whatever its code.
 
-3 Port Registers
-================
+4.3 Port Registers
+==================
 
 Port *p* (0 to 7) has a block of registers at 0x1000 + 0x100 × *p*. Port 0 is the
 upstream port.
@@ -138,7 +138,7 @@ Offset   Name            Access  Reset        Description
 0x80     WRITE_WAIT      RO      0x00000000   Cycles a buffer write of this port waited
 =======  ==============  ======  ===========  ===============================================
 
-The counters follow section 2.1. The port slice and the buffer slice define each
+The counters follow section 4.2.1. The port slice and the buffer slice define each
 event, and a counter adds one per cycle in which its event is flagged (for the byte
 counters, the number of bytes reported in that cycle).
 
@@ -173,8 +173,8 @@ PORT_ARB holds the weight of source slot *s* (0 to 7) at bits 4\ *s*\ +3 to 4\ *
 Slot *s* carries the TLPs from ingress port *s*, and slot *p* of port *p* carries the
 internal TLP source.
 
-4 Configuration Space
-=====================
+4.4 Configuration Space
+=======================
 
 The switch contains eight virtual PCI-to-PCI bridges. Bridge 0 belongs to the
 upstream port and sits on the upstream link. Bridges 1 to 7 belong to ports 1 to 7
@@ -185,8 +185,8 @@ The configuration space of bridge *b* is reachable by TLP and through the manage
 window at 0x8000 + 0x1000 × *b* + *offset*. In the 4 KiB of every bridge, registers
 that are not listed read as zero and ignore writes.
 
-4.1 Identification
-------------------
+4.4.1 Identification
+--------------------
 
 The identification values are module parameters. Their defaults are listed below.
 
@@ -198,8 +198,8 @@ DEVICE_ID        0x0808      Device ID of every bridge
 REVISION_ID      0x01        Revision ID of every bridge
 ===============  ==========  ============================================
 
-4.2 Type 1 Header
------------------
+4.4.2 Type 1 Header
+-------------------
 
 The header has no I/O window, no BARs and no expansion ROM. Fields are given as the
 bits of the 32-bit word at each offset. Bits not listed read as zero.
@@ -241,8 +241,8 @@ The reset values of the base and limit fields leave both windows closed (base ab
 limit). Memory Space Enable and Bus Master Enable are exported to the ports with the
 bus numbers and windows.
 
-4.3 PCI Express Capability
---------------------------
+4.4.3 PCI Express Capability
+----------------------------
 
 The PCI Express capability (version 2) is placed at 0x40. Bridge 0 reports the
 Upstream Port of a Switch (type 0x5), and bridges 1 to 7 report the Downstream Port
@@ -317,8 +317,8 @@ late. Edges in the first three cycles after reset are ignored, so a slot that is
 occupied at reset does not report a change. When a status event and a write of 1 to the same bit fall in one cycle, the
 bit stays set. Hot-plug events raise no interrupt in this version.
 
-4.4 MSI Capability
-------------------
+4.4.4 MSI Capability
+--------------------
 
 The MSI capability is placed at 0x80 and is the last entry of the capability list.
 It supports 64-bit addresses and one vector without masking.
@@ -336,8 +336,8 @@ Offset  Bits    Field                           Access  Reset
 0x8C    15:0    Message Data                    RW      0x0000
 ======  ======  ==============================  ======  ===========
 
-4.5 Virtual Channel Capability
-------------------------------
+4.4.5 Virtual Channel Capability
+--------------------------------
 
 The VC capability is the first entry of extended space at 0x100 and describes two
 VCs. VC0 is always enabled and TC0 is always mapped to it. The ports take the TC/VC
@@ -372,15 +372,15 @@ Notes on the table:
 2. VC1 VC Negotiation Pending reads 1 while VC1 Enable is set and the port has not
    finished flow control initialization of VC1.
 
-4.6 Reserved Extended Space
----------------------------
+4.4.6 Reserved Extended Space
+-----------------------------
 
 Offsets 0x140 to 0x1FF of every bridge are kept free for the AER, ACS and DPC
 capabilities. In this version they read as zero, and the Next Capability Offset of
 the VC capability is 0x000.
 
-4.7 Configuration Resets
-------------------------
+4.4.7 Configuration Resets
+--------------------------
 
 The configuration registers of a bridge return to their reset values while any
 condition below holds. No register is sticky in this version.
@@ -398,8 +398,8 @@ is not in DL_Active, or Secondary Bus Reset of bridge 0 or of bridge *p* is set,
 Link Disable of bridge *p* is set, and follows these conditions one cycle later.
 Port 0 is never disabled.
 
-4.8 Simultaneous Writes
------------------------
+4.4.8 Simultaneous Writes
+-------------------------
 
 A configuration write TLP and a management write can update one register in the
 same cycle. The TLP write is applied first and the management write last, byte by
@@ -407,15 +407,15 @@ byte under each write's byte enables. A byte enabled in both writes takes the
 management value, and bytes enabled in only one write take that write's value. For
 an RW1C bit, a 1 written by either write clears the bit.
 
-5 Configuration Requests
-========================
+4.5 Configuration Requests
+==========================
 
 The internal completer takes the requests that the buffer slice routes to the
 internal function, one per cycle, and sends every completion from the port on which
 its request arrived.
 
-5.1 Targets
------------
+4.5.1 Targets
+-------------
 
 Configuration requests are served only when they arrive on port 0. The internal bus is the secondary
 bus of bridge 0, and it is recognized only while the secondary and primary bus
@@ -430,8 +430,8 @@ no register.
 A configuration write takes effect in the cycle after the request is accepted, and
 a later request to the same register reads the new value.
 
-5.2 Completions
----------------
+4.5.2 Completions
+-----------------
 
 The completer ID of bridge 0 is its primary bus number with device 0 and function
 0. The completer ID of bridge *p* (1 to 7) is the internal bus number with device
@@ -466,12 +466,12 @@ requests while the queue of its oldest completion is full. A completion whose po
 is not in DL_Active is discarded and counted in INT_CPL_DROP, and so is every
 completion still queued for a port when it leaves DL_Active.
 
-5.3 Data Byte Order
--------------------
+4.5.3 Data Byte Order
+---------------------
 
 The configuration data DW is carried in wire order, with byte 0 (the byte at the
 lowest configuration address) in bits 31:24. Byte *k* of a register is bit 8\ *k*
-upwards in the tables of section 4. A configuration read of register value
+upwards in the tables of section 4.4. A configuration read of register value
 0x12345678 therefore returns the data DW 0x78563412, and the management window
 returns 0x12345678 for the same register. The first byte enable of a configuration
 write selects the register bytes in the same order.
