@@ -66,7 +66,9 @@ module gsw_buf
   link_wr_t    [NUM_PORTS-1:0]             link_wr;
   hdr_wr_t     [NUM_PORTS-1:0]             hdr_wr;
   tlp_end_t    [NUM_PORTS-1:0]             tlp_end;
+  cell_cnt_t   [NUM_PORTS-1:0]             charge;
   logic        [NUM_PORTS-1:0]             cell_written;
+  list_wr_t    [NUM_PORTS-1:0]             list_wr;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ing
     gsw_buf_ing u_ing (
@@ -92,7 +94,9 @@ module gsw_buf
       .prog_o        (prog_o[port]),
       .fin_o         (fin_o[port]),
       .tlp_end_o     (tlp_end[port]),
+      .charge_o      (charge[port]),
       .cell_written_o(cell_written[port]),
+      .list_wr_o     (list_wr[port]),
       .write_wait_o  (write_wait_o[port])
     );
   end
@@ -223,7 +227,9 @@ module gsw_buf
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .cell_written_i   (cell_written),
+    .list_wr_i        (list_wr),
     .tlp_end_i        (tlp_end),
+    .charge_i         (charge),
     .free_entries_i   (free_entries),
     .fc_release_o     (fc_release_o),
     .free_i           (free_i),

@@ -14,7 +14,9 @@ module gsw_buf_acct
 
   // Ingress
   input  logic         [NUM_PORTS-1:0]           cell_written_i,
+  input  list_wr_t     [NUM_PORTS-1:0]           list_wr_i,
   input  tlp_end_t     [NUM_PORTS-1:0]           tlp_end_i,
+  input  cell_cnt_t    [NUM_PORTS-1:0]           charge_i,
   input  entry_cnt_t   [NUM_PORTS-1:0]           free_entries_i,
   output fc_release_t  [NUM_PORTS-1:0]           fc_release_o,
 
@@ -34,15 +36,15 @@ module gsw_buf_acct
   output cell_addr_t   [NUM_FREES-1:0]           drain_addr_o
 );
 
-  localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned ACCT_W      = $bits(acct_rec_t);
-  localparam int unsigned HDR_OUT_W   = HDR_CREDIT_W + 1;
-  localparam int unsigned HDR_TOTAL   = total_hdr_credits();
+  localparam int unsigned ACCT_W     = $bits(acct_rec_t);
+  localparam int unsigned HDR_OUT_W  = HDR_CREDIT_W + 1;
+  localparam int unsigned HDR_TOTAL  = total_hdr_credits();
+  localparam int unsigned PREFIX_W   = CELL_CNT_W + PORT_W;
+  localparam int unsigned PICK_CHUNK = 16;
 
   typedef logic [MAX_TLP_CELLS-1:0] cell_mask_t;
   typedef logic [HDR_OUT_W-1:0]     hdr_out_t;
 
-  logic                                      shared_room;
   logic       [NUM_PORTS-1:0]             end_valid;
   logic       [NUM_PORTS-1:0]             end_credited;
   logic       [NUM_PORTS-1:0]             end_shared;
@@ -58,156 +60,169 @@ module gsw_buf_acct
   fc_release_t [NUM_PORTS-1:0]            release_q;
 
   // ==========================================================================
-  // Release queues
+  // Freed entries
   // ==========================================================================
 
-  free_req_t  [FREE_PORTS-1:0] req_in;
-  logic       [FREE_PORTS-1:0] req_push;
-  free_req_t  [FREE_PORTS-1:0] head;
-  logic       [FREE_PORTS-1:0] empty;
-  logic       [FREE_PORTS-1:0] full;
-  logic       [FREE_PORTS-1:0] pop;
-  logic       [FREE_PORTS-1:0] loaded_q;
-  cell_mask_t [FREE_PORTS-1:0] rem_q;
-  logic       [FREE_PORTS-1:0] done_q;
-  cell_mask_t [FREE_PORTS-1:0] rem;
-  cell_mask_t [FREE_PORTS-1:0] rem_next;
-  logic       [FREE_PORTS-1:0] acct_gnt;
+  // A free only marks its entry, and the buffer drains the cells from its own
+  // copy of the list. Every engine can free a TLP of the same source in one
+  // cycle, and one bit per entry absorbs any such burst without a queue.
+  logic      [NUM_PORTS-1:0][HDR_ENTRIES-1:0] pending_q;
+  logic      [NUM_PORTS-1:0][HDR_ENTRIES-1:0] pending_set;
+  logic      [NUM_PORTS-1:0][HDR_ENTRIES-1:0] pending_clear;
+  logic      [NUM_PORTS-1:0][HDR_ENTRIES-1:0] due_q;
+  logic      [NUM_PORTS-1:0][HDR_ENTRIES-1:0] due_set;
+  free_req_t [FREE_PORTS-1:0]                 req;
 
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      req_in[engine]   = free_i[engine];
-      req_push[engine] = free_i[engine].valid;
+      req[engine] = free_i[engine];
     end
-    req_in[WALK_PORT]   = walk_free_i;
-    req_push[WALK_PORT] = walk_free_i.valid && !full[WALK_PORT];
+    req[WALK_PORT] = walk_free_i;
+    pending_set    = '0;
+    for (int port = 0; port < FREE_PORTS; port++) begin
+      if (req[port].valid) begin
+        pending_set[req[port].src][req[port].idx] = 1'b1;
+      end
+    end
   end
 
-  assign walk_free_ready_o = !full[WALK_PORT];
-
-  for (genvar req = 0; req < FREE_PORTS; req++) begin : g_queue
-    // The queue occupancy is not needed.
-    /* verilator lint_off PINCONNECTEMPTY */
-    gsw_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .T    (free_req_t)
-    ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(1'b0),
-      .push_i (req_push[req]),
-      .data_i (req_in[req]),
-      .full_o (full[req]),
-      .pop_i  (pop[req]),
-      .data_o (head[req]),
-      .empty_o(empty[req]),
-      .count_o()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    // Drain the two lowest remaining cells a cycle
-    cell_mask_t first;
-    cell_mask_t second;
-
-    assign rem[req]      = loaded_q[req] ? rem_q[req] : head[req].cell_valid;
-    assign first         = rem[req] & (~rem[req] + 1'b1);
-    assign second        = (rem[req] & ~first) & (~(rem[req] & ~first) + 1'b1);
-    assign rem_next[req] = rem[req] & ~first & ~second;
-    assign pop[req]      = !empty[req] && (done_q[req] || acct_gnt[req]) && rem_next[req] == '0;
-
-    always_comb begin
-      drain_valid_o[req*DRAIN_PER_CYCLE]   = !empty[req] && (first != '0);
-      drain_valid_o[req*DRAIN_PER_CYCLE+1] = !empty[req] && (second != '0);
-      drain_addr_o[req*DRAIN_PER_CYCLE]    = '0;
-      drain_addr_o[req*DRAIN_PER_CYCLE+1]  = '0;
-      for (int member = 0; member < MAX_TLP_CELLS; member++) begin
-        if (first[member]) begin
-          drain_addr_o[req*DRAIN_PER_CYCLE] = head[req].cells[member];
-        end
-        if (second[member]) begin
-          drain_addr_o[req*DRAIN_PER_CYCLE+1] = head[req].cells[member];
-        end
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      due_q     <= '0;
+    end else begin
+      pending_q <= (pending_q & ~pending_clear) | pending_set;
+      due_q     <= (due_q & ~pending_clear) | due_set;
     end
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        loaded_q[req] <= 1'b0;
-        rem_q[req]    <= '0;
-        done_q[req]   <= 1'b0;
-      end else if (pop[req]) begin
-        loaded_q[req] <= 1'b0;
-        done_q[req]   <= 1'b0;
-      end else if (!empty[req]) begin
-        loaded_q[req] <= 1'b1;
-        rem_q[req]    <= rem_next[req];
-        done_q[req]   <= done_q[req] || acct_gnt[req];
-      end
+  assign walk_free_ready_o = 1'b1;
+
+  for (genvar port = 0; port < FREE_PORTS; port++) begin : g_free_check
+    `GSW_ASSERT(no_double_free, !req[port].valid || !pending_q[req[port].src][req[port].idx])
+    for (genvar other = port + 1; other < FREE_PORTS; other++) begin : g_pair
+      `GSW_ASSERT(one_free_per_entry, !(req[port].valid && req[other].valid
+                                        && req[port].src == req[other].src
+                                        && req[port].idx == req[other].idx))
     end
-
-    `GSW_ASSERT(queue_room, !(req_in[req].valid && full[req]) || req == WALK_PORT)
   end
 
   // ==========================================================================
-  // Accounting record lookup per partition
+  // Record lookup and cell drain per partition
   // ==========================================================================
 
-  logic      [NUM_PORTS-1:0][FREE_PORTS-1:0] part_req;
-  logic      [NUM_PORTS-1:0][FREE_PORTS-1:0] part_pick;
-  logic      [NUM_PORTS-1:0]                 walk_take;
-  acct_rec_t [NUM_PORTS-1:0]                 rec;
-  logic      [NUM_PORTS-1:0]                 look_q;
-  logic      [NUM_PORTS-1:0]                 walk_look_q;
-  hdr_idx_t  [NUM_PORTS-1:0]                 look_idx_q;
-  cell_cnt_t [NUM_PORTS-1:0]                 look_cells_q;
+  logic       [NUM_PORTS-1:0]                      walk_take;
+  acct_rec_t  [NUM_PORTS-1:0]                      rec;
+  logic       [NUM_PORTS-1:0]                      walk_look_q;
+  logic       [NUM_PORTS-1:0]                      pool_fit;
+  logic       [NUM_PORTS-1:0]                      freed;
+  acct_rec_t  [NUM_PORTS-1:0]                      freed_rec;
+  hdr_idx_t   [NUM_PORTS-1:0]                      freed_idx;
+  logic       [NUM_PORTS-1:0][DRAIN_PER_CYCLE-1:0] drain_valid_q;
+  cell_addr_t [NUM_PORTS-1:0][DRAIN_PER_CYCLE-1:0] drain_addr_q;
+
+  // Pool room by a registered prefix over the charges of the ends of one
+  // cycle, so eight charges together cannot oversubscribe the pool. The
+  // prefix grows with the source number, so the sources that fit are a
+  // leading set and the pool grows by the last prefix that fits.
+  typedef logic [PREFIX_W-1:0] prefix_t;
+
+  logic    [SHARED_W-1:0]  pool_room;
+  prefix_t [NUM_PORTS-1:0] prefix_q;
+  prefix_t                 pool_add;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefix_q <= '0;
+    end else begin
+      for (int part = 0; part < NUM_PORTS; part++) begin
+        prefix_t sum;
+        sum = '0;
+        for (int lower = 0; lower <= part; lower++) begin
+          sum += prefix_t'(charge_i[lower]);
+        end
+        prefix_q[part] <= sum;
+      end
+    end
+  end
+
+  assign pool_room = SHARED_W'(SHARED_CELLS) - shared_q;
 
   always_comb begin
-    part_req = '0;
-    for (int req = 0; req < FREE_PORTS; req++) begin
-      if (!empty[req] && !done_q[req]) begin
-        part_req[head[req].src][req] = 1'b1;
+    pool_add = '0;
+    for (int part = 0; part < NUM_PORTS; part++) begin
+      pool_fit[part] = SHARED_W'(prefix_q[part]) <= pool_room;
+      if (pool_fit[part]) begin
+        pool_add = prefix_q[part];
       end
     end
   end
 
   for (genvar part = 0; part < NUM_PORTS; part++) begin : g_part
-    logic                 any;
-    hdr_idx_t             winner_idx;
-    cell_cnt_t            winner_cells;
-    logic                 look;
-    hdr_idx_t             look_idx;
-    acct_rec_t            end_rec;
+    logic      any;
+    logic      urgent_any;
+    logic      plain_any;
+    hdr_idx_t  urgent_idx;
+    hdr_idx_t  plain_idx;
+    hdr_idx_t  pick_idx;
+    logic      sel_valid_q;
+    hdr_idx_t  sel_idx_q;
+    logic      look;
+    logic      load;
+    hdr_idx_t  look_idx;
+    acct_rec_t end_rec;
 
     assign walk_take[part] = walk_acct_rd_i.valid && walk_acct_rd_i.src == PORT_W'(part);
 
-    // The grant is used as a one-hot vector, so its index stays open.
-    /* verilator lint_off PINCONNECTEMPTY */
-    gsw_rr_arb #(
-      .N(FREE_PORTS)
-    ) u_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (part_req[part]),
-      .advance_i  (!walk_take[part]),
-      .gnt_o      (part_pick[part]),
-      .gnt_idx_o  (),
-      .gnt_valid_o(any)
+    // TLPs that still owe credits drain first. Both searches run side by side
+    // and the selection is registered, to keep them off the RAM address. A
+    // fixed order is enough because the drain outpaces any one source.
+    gsw_buf_first #(
+      .WIDTH(HDR_ENTRIES),
+      .CHUNK(PICK_CHUNK)
+    ) u_urgent (
+      .bits_i (pending_q[part] & due_q[part]),
+      .any_o  (urgent_any),
+      .index_o(urgent_idx)
     );
-    /* verilator lint_on PINCONNECTEMPTY */
 
-    assign look     = any && !walk_take[part];
+    gsw_buf_first #(
+      .WIDTH(HDR_ENTRIES),
+      .CHUNK(PICK_CHUNK)
+    ) u_plain (
+      .bits_i (pending_q[part]),
+      .any_o  (plain_any),
+      .index_o(plain_idx)
+    );
+
+    assign any      = urgent_any || plain_any;
+    assign pick_idx = urgent_any ? urgent_idx : plain_idx;
+
     always_comb begin
-      winner_idx   = '0;
-      winner_cells = '0;
-      for (int req = 0; req < FREE_PORTS; req++) begin
-        if (part_pick[part][req]) begin
-          winner_idx   |= head[req].idx;
-          winner_cells |= cell_cnt_t'($countones(head[req].cell_valid));
-        end
+      pending_clear[part] = '0;
+      if (load) begin
+        pending_clear[part][pick_idx] = 1'b1;
       end
     end
 
-    assign look_idx = walk_take[part] ? walk_acct_rd_i.idx : winner_idx;
+    assign load     = any && (!sel_valid_q || look);
+    assign look_idx = walk_take[part] ? walk_acct_rd_i.idx : sel_idx_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sel_valid_q <= 1'b0;
+        sel_idx_q   <= '0;
+      end else if (load) begin
+        sel_valid_q <= 1'b1;
+        sel_idx_q   <= pick_idx;
+      end else if (look) begin
+        sel_valid_q <= 1'b0;
+      end
+    end
+
+    // Accounting record and cell list
+    cell_mask_t                                list_mask;
+    logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] list;
 
     gsw_ram_1r1w #(
       .DEPTH(HDR_ENTRIES),
@@ -222,35 +237,128 @@ module gsw_buf_acct
       .rd_data_o(rec[part])
     );
 
+    for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_list
+      gsw_ram_1r1w #(
+        .DEPTH(HDR_ENTRIES),
+        .WIDTH($bits(group_t))
+      ) u_list (
+        .clk_i    (clk_i),
+        .wr_en_i  (list_wr_i[part].valid && list_wr_i[part].group == GROUP_IDX_W'(group)),
+        .wr_addr_i(list_wr_i[part].idx),
+        .wr_data_i(list_wr_i[part].cells),
+        .rd_en_i  (look),
+        .rd_addr_i(sel_idx_q),
+        .rd_data_o(list[group*GROUP_CELLS+:GROUP_CELLS])
+      );
+    end
+
+    always_comb begin
+      for (int member = 0; member < MAX_TLP_CELLS; member++) begin
+        list_mask[member] = cell_cnt_t'(member) < rec[part].cells;
+      end
+    end
+
+    // A lookup is issued only when the drain will be idle as its record
+    // arrives. The cell count of a lookup in flight therefore sits on the path
+    // to the next read enable, so it is compared directly.
+    logic                                      look_q;
+    hdr_idx_t                                  look_idx_q;
+    logic                                      busy_q;
+    cell_mask_t                                rem_q;
+    cell_cnt_t                                 left_q;
+    logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] cells_q;
+    acct_rec_t                                 rec_q;
+    hdr_idx_t                                  idx_q;
+    logic                                      cur_valid;
+    cell_mask_t                                cur_rem;
+    cell_cnt_t                                 cur_left;
+    logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] cur_cells;
+    cell_mask_t                                rem_next;
+    logic                                      busy_next;
+    logic       [DRAIN_PER_CYCLE-1:0]          slot_valid;
+    cell_addr_t [DRAIN_PER_CYCLE-1:0]          slot_addr;
+
+    assign cur_valid = busy_q || look_q;
+    assign cur_rem   = busy_q ? rem_q : (look_q ? list_mask : '0);
+    assign cur_left  = busy_q ? left_q : (look_q ? rec[part].cells : '0);
+    assign cur_cells = busy_q ? cells_q : list;
+    assign busy_next = cur_left > cell_cnt_t'(DRAIN_PER_CYCLE);
+    assign look      = sel_valid_q && !walk_take[part] && !busy_next;
+
+    assign freed[part]     = cur_valid && !busy_next;
+    assign freed_rec[part] = busy_q ? rec_q : rec[part];
+    assign freed_idx[part] = busy_q ? idx_q : look_idx_q;
+
+    // Lowest remaining cells, one per drain slot
+    always_comb begin
+      cell_mask_t left;
+      left = cur_rem;
+      for (int slot = 0; slot < DRAIN_PER_CYCLE; slot++) begin
+        cell_mask_t lowest;
+        lowest           = left & (~left + 1'b1);
+        left             = left & ~lowest;
+        slot_valid[slot] = lowest != '0;
+        slot_addr[slot]  = '0;
+        for (int member = 0; member < MAX_TLP_CELLS; member++) begin
+          if (lowest[member]) begin
+            slot_addr[slot] = cur_cells[member];
+          end
+        end
+      end
+      rem_next = left;
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        look_q[part]       <= 1'b0;
-        walk_look_q[part]  <= 1'b0;
-        look_idx_q[part]   <= '0;
-        look_cells_q[part] <= '0;
+        look_q            <= 1'b0;
+        look_idx_q        <= '0;
+        walk_look_q[part] <= 1'b0;
+        busy_q            <= 1'b0;
+        rem_q             <= '0;
+        left_q            <= '0;
+        cells_q           <= '0;
+        rec_q             <= '0;
+        idx_q             <= '0;
       end else begin
-        look_q[part]      <= look;
+        look_q            <= look;
         walk_look_q[part] <= walk_take[part];
+        busy_q            <= busy_next;
+        rem_q             <= rem_next;
+        left_q            <= busy_next ? cur_left - cell_cnt_t'(DRAIN_PER_CYCLE) : '0;
         if (look) begin
-          look_idx_q[part]   <= winner_idx;
-          look_cells_q[part] <= winner_cells;
+          look_idx_q <= sel_idx_q;
+        end
+        if (look_q) begin
+          cells_q <= list;
+          rec_q   <= rec[part];
+          idx_q   <= look_idx_q;
         end
       end
     end
 
+    // Returns to the free maps leave from flops, off the matching path
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drain_valid_q[part] <= '0;
+        drain_addr_q[part]  <= '0;
+      end else begin
+        drain_valid_q[part] <= slot_valid;
+        drain_addr_q[part]  <= slot_addr;
+      end
+    end
+
     // End decision
-    logic good;
     logic credited;
     logic has_cells;
     logic to_shared;
     logic data_now;
     logic hdr_now;
 
-    assign good      = tlp_end_i[part].status == END_GOOD;
-    assign credited  = good || tlp_end_i[part].status == END_MALFORMED;
+    assign credited  = tlp_end_i[part].status == END_GOOD
+                       || tlp_end_i[part].status == END_MALFORMED;
     assign has_cells = tlp_end_i[part].cells != '0;
-    assign to_shared = good && has_cells && shared_room;
-    assign data_now  = good && (!has_cells || to_shared);
+    assign to_shared = credited && has_cells && pool_fit[part];
+    assign data_now  = credited && (!has_cells || to_shared);
     assign hdr_now   = data_now && (hdr_out_t'(free_entries_i[part]) > hdr_out_q[part]);
 
     assign end_rec.cells        = tlp_end_i[part].cells;
@@ -270,17 +378,45 @@ module gsw_buf_acct
     assign end_hdr_now[part]   = tlp_end_i[part].valid && hdr_now;
     assign end_data_now[part]  = tlp_end_i[part].valid && data_now;
 
-    `GSW_ASSERT(free_matches_record, !look_q[part] || look_cells_q[part] == rec[part].cells)
-    `GSW_ASSERT(free_of_ended_tlp, !look_q[part] || !$isunknown(rec[part]))
-  end
-
-  always_comb begin
-    acct_gnt = '0;
-    for (int part = 0; part < NUM_PORTS; part++) begin
-      if (!walk_take[part]) begin
-        acct_gnt |= part_pick[part];
+    always_comb begin
+      due_set[part] = '0;
+      if (tlp_end_i[part].valid && (end_rec.hdr_due || end_rec.data_due)) begin
+        due_set[part][tlp_end_i[part].idx] = 1'b1;
       end
     end
+
+`ifndef SYNTHESIS
+    // Cells listed by the free of each entry, for the record and list checks
+    int        listed_cells [HDR_ENTRIES];
+    free_req_t listed_req   [HDR_ENTRIES];
+    logic      list_matches;
+
+    always_ff @(posedge clk_i) begin
+      for (int port = 0; port < FREE_PORTS; port++) begin
+        if (req[port].valid && req[port].src == PORT_W'(part)) begin
+          listed_cells[req[port].idx] <= $countones(req[port].cell_valid);
+          listed_req[req[port].idx]   <= req[port];
+        end
+      end
+    end
+
+    always_comb begin
+      list_matches = 1'b1;
+      for (int member = 0; member < MAX_TLP_CELLS; member++) begin
+        if (list_mask[member] && listed_req[look_idx_q].cells[member] != list[member]) begin
+          list_matches = 1'b0;
+        end
+      end
+    end
+
+    `GSW_ASSERT(free_matches_record,
+                !look_q || listed_cells[look_idx_q] == int'(rec[part].cells))
+    `GSW_ASSERT(free_matches_list, !look_q || list_matches)
+`endif
+    `GSW_ASSERT(free_of_ended_tlp, !look_q || !$isunknown(rec[part]))
+    `GSW_ASSERT(selected_not_pending, !sel_valid_q || !pending_q[part][sel_idx_q])
+    `GSW_ASSERT(record_into_idle_drain, !(look_q && busy_q))
+    `GSW_ASSERT(count_matches_mask, !cur_valid || $countones(cur_rem) == int'(cur_left))
   end
 
   assign walk_acct_gnt_o       = walk_acct_rd_i.valid;
@@ -298,8 +434,6 @@ module gsw_buf_acct
   // Counters
   // ==========================================================================
 
-  assign shared_room = shared_q <= SHARED_W'(SHARED_LIMIT);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shared_q  <= '0;
@@ -312,29 +446,27 @@ module gsw_buf_acct
     end else begin
       logic [SHARED_W-1:0] shared_next;
       shared_next = shared_q;
+      shared_next = shared_next + SHARED_W'(pool_add);
       for (int part = 0; part < NUM_PORTS; part++) begin
         logic [RESERVE_W-1:0] end_cells;
         logic [RESERVE_W-1:0] rec_cells;
-        logic                 freed;
         end_cells = RESERVE_W'(tlp_end_i[part].cells);
-        rec_cells = RESERVE_W'(rec[part].cells);
-        freed     = look_q[part];
+        rec_cells = RESERVE_W'(freed_rec[part].cells);
 
         active_q[part] <= active_q[part] + RESERVE_W'(cell_written_i[part])
                           - (end_valid[part] ? end_cells : '0);
         reserve_q[part] <= reserve_q[part]
                            + (end_reserve[part] ? end_cells : '0)
-                           - ((freed && !rec[part].in_shared && !rec[part].dead) ? rec_cells : '0);
+                           - ((freed[part] && !freed_rec[part].in_shared && !freed_rec[part].dead) ? rec_cells : '0);
         dead_q[part] <= dead_q[part]
                         + (end_dead[part] ? end_cells : '0)
-                        - ((freed && rec[part].dead) ? rec_cells : '0);
+                        - ((freed[part] && freed_rec[part].dead) ? rec_cells : '0);
         hdr_out_q[part] <= hdr_out_q[part]
                            - hdr_out_t'(end_credited[part])
                            + hdr_out_t'(end_hdr_now[part])
-                           + hdr_out_t'(freed && rec[part].hdr_due);
+                           + hdr_out_t'(freed[part] && freed_rec[part].hdr_due);
         shared_next = shared_next
-                      + (end_shared[part] ? SHARED_W'(tlp_end_i[part].cells) : '0)
-                      - ((freed && rec[part].in_shared) ? SHARED_W'(rec[part].cells) : '0);
+                      - ((freed[part] && freed_rec[part].in_shared) ? SHARED_W'(freed_rec[part].cells) : '0);
       end
       shared_q <= shared_next;
     end
@@ -355,16 +487,16 @@ module gsw_buf_acct
             logic rec_here;
             end_here = tlp_end_i[part].vc == vc_id_t'(vc)
                        && tlp_end_i[part].cls == tlp_class_e'(cls);
-            rec_here = look_q[part] && rec[part].vc == vc_id_t'(vc)
-                       && rec[part].cls == tlp_class_e'(cls);
+            rec_here = freed[part] && freed_rec[part].vc == vc_id_t'(vc)
+                       && freed_rec[part].cls == tlp_class_e'(cls);
             release_q[part].hdr[vc][cls] <=
                 REL_HDR_W'(end_hdr_now[part] && end_here)
-                + REL_HDR_W'(rec_here && rec[part].hdr_due);
+                + REL_HDR_W'(rec_here && freed_rec[part].hdr_due);
             release_q[part].data[vc][cls] <= '0;
             if (DATA_FINITE[vc][cls]) begin
               release_q[part].data[vc][cls] <=
                   ((end_data_now[part] && end_here) ? REL_DATA_W'(tlp_end_i[part].data_credits) : '0)
-                  + ((rec_here && rec[part].data_due) ? REL_DATA_W'(rec[part].data_credits) : '0);
+                  + ((rec_here && freed_rec[part].data_due) ? REL_DATA_W'(freed_rec[part].data_credits) : '0);
             end
           end
         end
@@ -374,18 +506,56 @@ module gsw_buf_acct
 
   assign fc_release_o = release_q;
 
-  always_comb begin
-    for (int part = 0; part < NUM_PORTS; part++) begin
-      entry_free_o[part].valid = look_q[part];
-      entry_free_o[part].idx   = look_idx_q[part];
+  // Entry returns
+  entry_free_t [NUM_PORTS-1:0] entry_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_free_q <= '0;
+    end else begin
+      for (int part = 0; part < NUM_PORTS; part++) begin
+        entry_free_q[part].valid <= freed[part];
+        entry_free_q[part].idx   <= freed_idx[part];
+      end
     end
   end
+
+  assign entry_free_o = entry_free_q;
+  assign drain_valid_o = drain_valid_q;
+  assign drain_addr_o  = drain_addr_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
   `GSW_ASSERT(shared_bound, shared_q <= SHARED_W'(SHARED_CELLS))
+
+`ifndef SYNTHESIS
+  // Pool charges against the ends they were summed for
+  int shared_added;
+  int end_charge [NUM_PORTS];
+
+  always_comb begin
+    shared_added = 0;
+    for (int part = 0; part < NUM_PORTS; part++) begin
+      end_charge[part] = end_credited[part] ? int'(tlp_end_i[part].cells) : 0;
+      if (end_shared[part]) begin
+        shared_added += int'(tlp_end_i[part].cells);
+      end
+    end
+  end
+
+  for (genvar part = 0; part < NUM_PORTS; part++) begin : g_prefix_check
+    if (part == 0) begin : g_first
+      `GSW_ASSERT(prefix_matches_ends, int'(prefix_q[part]) == end_charge[part])
+    end else begin : g_next
+      `GSW_ASSERT(prefix_matches_ends,
+                  int'(prefix_q[part]) - int'(prefix_q[part-1]) == end_charge[part])
+    end
+  end
+
+  `GSW_ASSERT(pool_add_matches, shared_added == int'(pool_add))
+`endif
 
 `ifndef SYNTHESIS
   // Credits held by buffered TLPs, per source, VC and class
@@ -413,8 +583,8 @@ module gsw_buf_acct
         int data_delta [NUM_VCS][NUM_CLASSES];
         end_vc  = tlp_end_i[part].vc;
         end_cls = tlp_end_i[part].cls;
-        rec_vc  = rec[part].vc;
-        rec_cls = rec[part].cls;
+        rec_vc  = freed_rec[part].vc;
+        rec_cls = freed_rec[part].cls;
         for (int vc = 0; vc < NUM_VCS; vc++) begin
           for (int cls = 0; cls < NUM_CLASSES; cls++) begin
             hdr_delta[vc][cls]  = 0;
@@ -429,12 +599,12 @@ module gsw_buf_acct
             data_delta[end_vc][end_cls] += int'(tlp_end_i[part].data_credits);
           end
         end
-        if (look_q[part] && int'(rec_cls) < NUM_CLASSES) begin
-          if (rec[part].hdr_due) begin
+        if (freed[part] && int'(rec_cls) < NUM_CLASSES) begin
+          if (freed_rec[part].hdr_due) begin
             hdr_delta[rec_vc][rec_cls] -= 1;
           end
-          if (rec[part].data_due) begin
-            data_delta[rec_vc][rec_cls] -= int'(rec[part].data_credits);
+          if (freed_rec[part].data_due) begin
+            data_delta[rec_vc][rec_cls] -= int'(freed_rec[part].data_credits);
           end
         end
         for (int vc = 0; vc < NUM_VCS; vc++) begin

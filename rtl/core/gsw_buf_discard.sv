@@ -35,9 +35,6 @@ module gsw_buf_discard
   input  logic                           free_ready_i
 );
 
-  localparam int unsigned GROUPS = MAX_TLP_CELLS / GROUP_CELLS;
-  localparam int unsigned GROUP_IDX_W = $clog2(GROUPS);
-
   typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_LOOKUP,

@@ -39,13 +39,18 @@ module gsw_buf_ing
   output ing_prog_t   prog_o,
   output ing_fin_t    fin_o,
   output tlp_end_t    tlp_end_o,
+  output cell_cnt_t   charge_o,
   output logic        cell_written_o,
+  output list_wr_t    list_wr_o,
   output logic        write_wait_o
 );
 
+  // A descriptor waits two cycles for its group 0 record even when its cell
+  // is written at once, and the source can send one every cycle. The record
+  // FIFOs hold that lag plus a few cycles of write waits.
   localparam int unsigned CELL_FIFO_DEPTH = 4;
-  localparam int unsigned DESC_FIFO_DEPTH = 2;
-  localparam int unsigned END_FIFO_DEPTH  = 4;
+  localparam int unsigned DESC_FIFO_DEPTH = 8;
+  localparam int unsigned END_FIFO_DEPTH  = 8;
   localparam int unsigned END_CNT_W       = 4;
 
   typedef logic [END_CNT_W-1:0] end_cnt_t;
@@ -201,6 +206,7 @@ module gsw_buf_ing
   cell_addr_t tail_q;
   logic       wait_q;
   link_wr_t   link_wr_q;
+  list_wr_t   list_wr_q;
 
   group_t      group_now;
   group_t      link_next;
@@ -225,9 +231,11 @@ module gsw_buf_ing
       tail_q       <= '0;
       wait_q       <= 1'b0;
       link_wr_q    <= '0;
+      list_wr_q    <= '0;
     end else begin
       wait_q          <= wr_valid_o && !wr_gnt_i;
       link_wr_q.valid <= cell_pop && link_due;
+      list_wr_q.valid <= cell_pop && (group_end || head.last);
       if (cell_pop) begin
         group_q <= group_now;
         if (head.index < cell_idx_t'(GROUP_CELLS)) begin
@@ -236,6 +244,11 @@ module gsw_buf_ing
         if (link_due) begin
           link_wr_q.addr <= tail_q;
           link_wr_q.next <= link_next;
+        end
+        if (group_end || head.last) begin
+          list_wr_q.idx   <= head.idx;
+          list_wr_q.group <= head.index[CELL_IDX_W-1-:GROUP_IDX_W];
+          list_wr_q.cells <= link_next;
         end
         if (group_end && !head.last) begin
           tail_valid_q <= 1'b1;
@@ -252,6 +265,7 @@ module gsw_buf_ing
   assign tail_valid_o   = tail_valid_q;
   assign tail_bank_o    = tail_q.bank;
   assign link_wr_o      = link_wr_q;
+  assign list_wr_o      = list_wr_q;
   assign cell_written_o = cell_pop;
 
   // Progress of the TLP on the write side
@@ -467,6 +481,10 @@ module gsw_buf_ing
   );
 
   assign finish = !written_empty && !end_empty;
+
+  // Cells the next end asks of the shared pool, a cycle ahead of tlp_end_o
+  assign charge_o = (finish && (end_head == END_GOOD || end_head == END_MALFORMED))
+                    ? written_head.cells : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -13,16 +13,14 @@ package gsw_buf_pkg;
   localparam int unsigned CELL_IDX_W      = 4;
   localparam int unsigned FREE_PORTS      = NUM_ENGINES + 1;
   localparam int unsigned WALK_PORT       = NUM_ENGINES;
-  localparam int unsigned DRAIN_PER_CYCLE = 2;
-  localparam int unsigned NUM_FREES       = FREE_PORTS * DRAIN_PER_CYCLE;
+  localparam int unsigned DRAIN_PER_CYCLE = 4;
+  localparam int unsigned NUM_FREES       = NUM_PORTS * DRAIN_PER_CYCLE;
+  localparam int unsigned NUM_GROUPS      = MAX_TLP_CELLS / GROUP_CELLS;
+  localparam int unsigned GROUP_IDX_W     = $clog2(NUM_GROUPS);
   localparam int unsigned ROW_CNT_W       = ROW_W + 1;
   localparam int unsigned ENTRY_CNT_W     = HDR_IDX_W + 1;
   localparam int unsigned RESERVE_W       = 11;
   localparam int unsigned SHARED_W        = 13;
-
-  // A TLP goes to the shared pool only while the pool is below this level. The
-  // margin lets all eight sources add a maximum TLP in one cycle unchecked.
-  localparam int unsigned SHARED_LIMIT = SHARED_CELLS - NUM_PORTS * MAX_TLP_CELLS;
 
   typedef logic [CELL_IDX_W-1:0]                   cell_idx_t;
   typedef logic [GROUP_CELLS-1:0][CELL_ADDR_W-1:0] group_t;
@@ -86,6 +84,14 @@ package gsw_buf_pkg;
     tlp_desc_t desc;
     group_t    group0;
   } hdr_wr_t;
+
+  // One group of a TLP's cell list, kept per entry for the drain
+  typedef struct packed {
+    logic                   valid;
+    hdr_idx_t               idx;
+    logic [GROUP_IDX_W-1:0] group;
+    group_t                 cells;
+  } list_wr_t;
 
   typedef struct packed {
     logic        valid;
