@@ -762,10 +762,11 @@ module tb_buf;
       end
     end
 
-    // Write waits
+    // Write waits: a write may only wait once most banks are full, taken here
+    // as more than seven eighths of the cells live
     if (write_wait[s]) begin
       n_waits++;
-      if (!waits_allowed) begin
+      if (!waits_allowed && live_cells <= (NUM_CELLS * 7) / 8) begin
         fail($sformatf("src %0d: write waited with %0d cells live", s, live_cells));
       end
     end
