@@ -109,7 +109,11 @@ different link RAMs.
 
 Free rows are tracked in a 512-bit map per bank. A cell is freed only when its
 TLP has been sent without nullification or discarded, and never before the
-ingress has finished writing it.
+ingress has finished writing it. The ingress also writes each TLP's cell list
+into a per-entry copy beside the header store. Releasing a TLP only marks its
+entry, because eight engines can each release one TLP a cycle. Each partition
+then drains marked entries from that copy, four cells a cycle, into the free
+maps, and returns the entry and any credits still owed once its cells are back.
 
 The header store has a partition of 256 entries per ingress port. An entry
 holds 20 bytes of header (the header with the digest, or with the single data
