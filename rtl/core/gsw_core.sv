@@ -36,4 +36,245 @@ module gsw_core
   output core_count_t  [NUM_PORTS-1:0] count_o
 );
 
+  import gsw_core_pkg::*;
+  import gsw_egr_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Buffer
+  // --------------------------------------------------------------------------
+  enq_t         [NUM_PORTS-1:0]   enq;
+  ing_prog_t    [NUM_PORTS-1:0]   prog;
+  ing_fin_t     [NUM_PORTS-1:0]   fin;
+  hdr_rd_req_t  [NUM_ENGINES-1:0] hdr_rd_req;
+  logic         [NUM_ENGINES-1:0] hdr_rd_gnt;
+  hdr_rd_rsp_t  [NUM_ENGINES-1:0] hdr_rd_rsp;
+  cell_req_t    [NUM_ENGINES-1:0] link_rd_req;
+
+  // The drain never chases links, so its link read answers are unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [NUM_ENGINES-1:0] link_rd_gnt;
+  link_rd_rsp_t [NUM_ENGINES-1:0] link_rd_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cell_req_t    [NUM_PORTS-1:0]   cell_rd_req;
+  logic         [NUM_PORTS-1:0]   cell_rd_gnt;
+  cell_rd_rsp_t [NUM_PORTS-1:0]   cell_rd_rsp;
+  free_req_t    [NUM_ENGINES-1:0] free_req;
+  discard_req_t [NUM_ENGINES-1:0] discard_req;
+  logic         [NUM_ENGINES-1:0] discard_ready;
+  logic         [NUM_PORTS-1:0]   write_wait;
+
+  gsw_buf u_buf (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ing_cell_i     (ing_cell_i),
+    .ing_desc_i     (ing_desc_i),
+    .ing_end_i      (ing_end_i),
+    .fc_release_o   (fc_release_o),
+    .enq_o          (enq),
+    .prog_o         (prog),
+    .fin_o          (fin),
+    .hdr_rd_i       (hdr_rd_req),
+    .hdr_rd_gnt_o   (hdr_rd_gnt),
+    .hdr_rd_o       (hdr_rd_rsp),
+    .link_rd_i      (link_rd_req),
+    .link_rd_gnt_o  (link_rd_gnt),
+    .link_rd_o      (link_rd_rsp),
+    .cell_rd_i      (cell_rd_req),
+    .cell_rd_gnt_o  (cell_rd_gnt),
+    .cell_rd_o      (cell_rd_rsp),
+    .free_i         (free_req),
+    .discard_i      (discard_req),
+    .discard_ready_o(discard_ready),
+    .write_wait_o   (write_wait)
+  );
+
+  // --------------------------------------------------------------------------
+  // Queue manager
+  // --------------------------------------------------------------------------
+  qm_cand_array_t [NUM_ENGINES-1:0] cand;
+  qm_sel_t        [NUM_ENGINES-1:0] issue;
+  qm_sel_t        [NUM_ENGINES-1:0] retire;
+  qm_rewind_t     [NUM_ENGINES-1:0] rewind;
+  posted_ret_t    [NUM_ENGINES-1:0] posted_ret;
+  fin_query_t     [NUM_ENGINES-1:0] fin_query;
+  fin_state_t     [NUM_ENGINES-1:0] fin_state;
+  order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       enq_cnt;
+  order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       ret_cnt;
+  logic           [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       id_uniform;
+  logic           [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0][15:0] id_value;
+
+  gsw_qm u_qm (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .enq_i       (enq),
+    .fin_i       (fin),
+    .cand_o      (cand),
+    .issue_i     (issue),
+    .retire_i    (retire),
+    .rewind_i    (rewind),
+    .posted_ret_i(posted_ret),
+    .fin_query_i (fin_query),
+    .fin_state_o (fin_state),
+    .enq_cnt_o   (enq_cnt),
+    .ret_cnt_o   (ret_cnt),
+    .id_uniform_o(id_uniform),
+    .id_value_o  (id_value)
+  );
+
+  // Counts seen by each engine, indexed by source and VC
+  order_cnt_t [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0]       engine_ret_cnt;
+  logic       [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0]       engine_id_uniform;
+  logic       [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0][15:0] engine_id_value;
+
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      for (int src = 0; src < NUM_PORTS; src++) begin
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          engine_ret_cnt[engine][src][vc]    = ret_cnt[src][engine][vc];
+          engine_id_uniform[engine][src][vc] = id_uniform[src][engine][vc];
+          engine_id_value[engine][src][vc]   = id_value[src][engine][vc];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Egress engines
+  // --------------------------------------------------------------------------
+  handoff_t [NUM_PORTS-1:0] handoff;
+  logic     [NUM_PORTS-1:0] handoff_ready;
+  logic     [NUM_PORTS-1:0] flush_q;
+  logic     [NUM_PORTS-1:0] contained_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q     <= '1;
+      contained_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        flush_q[port]     <= (port_status_i[port].dl_state != DL_ACTIVE) || port_contained_i[port];
+        contained_q[port] <= port_contained_i[port];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_egress
+    logic                rec_push;
+    egr_rec_t            rec;
+    logic [INFLIGHT_W:0] rec_count;
+    logic                freeze;
+    credit_ret_t         credit_ret;
+    logic                int_clear;
+    logic [5:0]          credit_stall;
+    logic                posted_drop;
+    logic                cpl_drop;
+
+    gsw_egr_sched #(
+      .PORT(port)
+    ) u_sched (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cand_i        (cand[port]),
+      .ret_cnt_i     (engine_ret_cnt[port]),
+      .id_uniform_i  (engine_id_uniform[port]),
+      .id_value_i    (engine_id_value[port]),
+      .issue_o       (issue[port]),
+      .int_tx_i      (int_tx_i[port]),
+      .int_clear_i   (int_clear),
+      .fc_limit_i    (fc_limit_i[port]),
+      .arb_cfg_i     (arb_cfg_i[port]),
+      .flush_i       (flush_q[port]),
+      .rec_count_i   (rec_count),
+      .freeze_i      (freeze),
+      .rec_push_o    (rec_push),
+      .rec_o         (rec),
+      .credit_ret_i  (credit_ret),
+      .credit_stall_o(credit_stall)
+    );
+
+    gsw_egr_read u_read (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rec_push_i     (rec_push),
+      .rec_i          (rec),
+      .rec_count_o    (rec_count),
+      .freeze_o       (freeze),
+      .credit_ret_o   (credit_ret),
+      .int_clear_o    (int_clear),
+      .retire_o       (retire[port]),
+      .rewind_o       (rewind[port]),
+      .posted_ret_o   (posted_ret[port]),
+      .fin_query_o    (fin_query[port]),
+      .fin_state_i    (fin_state[port]),
+      .prog_i         (prog),
+      .hdr_rd_o       (hdr_rd_req[port]),
+      .hdr_rd_gnt_i   (hdr_rd_gnt[port]),
+      .hdr_rd_i       (hdr_rd_rsp[port]),
+      .link_rd_o      (link_rd_req[port]),
+      .link_rd_gnt_i  (link_rd_gnt[port]),
+      .link_rd_i      (link_rd_rsp[port]),
+      .cell_rd_o      (cell_rd_req[port]),
+      .cell_rd_gnt_i  (cell_rd_gnt[port]),
+      .cell_rd_i      (cell_rd_rsp[port]),
+      .free_o         (free_req[port]),
+      .discard_o      (discard_req[port]),
+      .discard_ready_i(discard_ready[port]),
+      .egr_xfer_o     (egr_xfer_o[port]),
+      .egr_ready_i    (egr_ready_i[port]),
+      .egr_done_i     (egr_done_i[port]),
+      .flush_i        (flush_q[port]),
+      .contained_i    (contained_q[port]),
+      .int_tx_i       (int_tx_i[port]),
+      .int_tx_pop_o   (int_tx_pop_o[port]),
+      .handoff_o      (handoff[port]),
+      .handoff_ready_i(handoff_ready[port]),
+      .posted_drop_o  (posted_drop),
+      .cpl_drop_o     (cpl_drop)
+    );
+
+    always_comb begin
+      count_o[port].credit_stall = credit_stall;
+      count_o[port].posted_drop  = posted_drop;
+      count_o[port].cpl_drop     = cpl_drop;
+      count_o[port].write_wait   = write_wait[port];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Internal drain
+  // --------------------------------------------------------------------------
+  localparam int unsigned DRAIN = NUM_PORTS;
+
+  gsw_int_drain u_drain (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cand_i         (cand[DRAIN]),
+    .ret_cnt_i      (engine_ret_cnt[DRAIN]),
+    .id_uniform_i   (engine_id_uniform[DRAIN]),
+    .id_value_i     (engine_id_value[DRAIN]),
+    .enq_cnt_i      (enq_cnt),
+    .issue_o        (issue[DRAIN]),
+    .retire_o       (retire[DRAIN]),
+    .posted_ret_o   (posted_ret[DRAIN]),
+    .handoff_i      (handoff),
+    .handoff_ready_o(handoff_ready),
+    .hdr_rd_o       (hdr_rd_req[DRAIN]),
+    .hdr_rd_gnt_i   (hdr_rd_gnt[DRAIN]),
+    .hdr_rd_i       (hdr_rd_rsp[DRAIN]),
+    .fin_query_o    (fin_query[DRAIN]),
+    .fin_state_i    (fin_state[DRAIN]),
+    .discard_o      (discard_req[DRAIN]),
+    .discard_ready_i(discard_ready[DRAIN]),
+    .int_rx_o       (int_rx_o),
+    .int_rx_ready_i (int_rx_ready_i)
+  );
+
+  // The drain reads headers only and walks lists to free them
+  assign rewind[DRAIN]      = '0;
+  assign link_rd_req[DRAIN] = '0;
+  assign free_req[DRAIN]    = '0;
+
+  `GSW_ASSERT_KNOWN(egress_valid_known, egr_xfer_o[0].valid)
+  `GSW_ASSERT_KNOWN(int_rx_valid_known, int_rx_o.valid)
+
 endmodule

@@ -1,0 +1,427 @@
+// ============================================================================
+// gsw_egr_fetch.sv : header, link and cell reads of one egress
+// ============================================================================
+
+`include "gsw_assert.svh"
+
+module gsw_egr_fetch
+  import gsw_pkg::*;
+  import gsw_core_pkg::*;
+  import gsw_egr_pkg::*;
+(
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic                            restart_i,
+
+  // Next issued record to read
+  input  logic                            next_valid_i,
+  input  rec_ptr_t                        next_ptr_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  egr_rec_t                        next_rec_i,  // source, index and kind only
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                            next_take_o,
+
+  // Buffer
+  input  ing_prog_t    [NUM_PORTS-1:0]    prog_i,
+  output hdr_rd_req_t                     hdr_rd_o,
+  input  logic                            hdr_rd_gnt_i,
+  input  hdr_rd_rsp_t                     hdr_rd_i,
+  output cell_req_t                       link_rd_o,
+  input  logic                            link_rd_gnt_i,
+  input  link_rd_rsp_t                    link_rd_i,
+  output cell_req_t                       cell_rd_o,
+  input  logic                            cell_rd_gnt_i,
+  input  cell_rd_rsp_t                    cell_rd_i,
+
+  // Stream side
+  output logic                            ctx_valid_o,
+  output egr_ctx_t                        ctx_o,
+  input  logic                            ctx_pop_i,
+  output logic                            data_valid_o,
+  output egr_data_t                       data_o,
+  input  logic                            data_pop_i
+);
+
+  localparam int unsigned CTX_DEPTH  = 4;
+  localparam int unsigned CTX_W      = $clog2(CTX_DEPTH);
+  localparam int unsigned ADDR_DEPTH = 4;
+  localparam int unsigned DATA_DEPTH = 8;
+
+  typedef struct packed {
+    port_id_t   src;
+    hdr_idx_t   idx;
+    cell_cnt_t  number;
+    cell_addr_t addr;
+  } addr_ent_t;
+
+  typedef struct packed {
+    logic     valid;
+    logic     noread;
+    rec_ptr_t rec;
+    port_id_t src;
+    hdr_idx_t idx;
+  } hdr_tok_t;
+
+  // Only the length fields of the descriptor count here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cell_cnt_t cells_of(tlp_desc_t desc);
+    if (desc.inline_data) begin
+      return '0;
+    end
+    return CELL_CNT_W'((int'(desc.pay_dw) + LANES - 1) >> LANE_W);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Header stage
+  // ==========================================================================
+  hdr_tok_t hdr_req_q;
+  hdr_tok_t [BUF_RD_LATENCY-1:0] hdr_pipe_q;
+  logic     hdr_granted;
+  logic     hdr_req_load;
+  logic [CTX_W:0] ctx_count_q;
+  logic [CTX_W:0] hdr_inflight;
+
+  // Context FIFO
+  egr_ctx_t       ctx_q [CTX_DEPTH];
+  logic [CTX_W-1:0] ctx_wr_q;
+  logic [CTX_W-1:0] ctx_rd_q;
+  logic [CTX_W-1:0] ctx_ch_q;
+  logic [CTX_W:0]   ctx_chase_left_q;
+  logic       ctx_push;
+  egr_ctx_t       ctx_push_val;
+
+  assign hdr_granted = hdr_req_q.valid && (hdr_req_q.noread || hdr_rd_gnt_i);
+
+  always_comb begin
+    hdr_inflight = (CTX_W + 1)'(hdr_req_q.valid);
+    for (int stage = 0; stage < BUF_RD_LATENCY; stage++) begin
+      hdr_inflight = hdr_inflight + (CTX_W + 1)'(hdr_pipe_q[stage].valid);
+    end
+  end
+
+  assign hdr_req_load = (!hdr_req_q.valid || hdr_granted) && next_valid_i
+                     && ((ctx_count_q + hdr_inflight) < (CTX_W + 1)'(CTX_DEPTH));
+  assign next_take_o = hdr_req_load && !restart_i;
+
+  always_comb begin
+    hdr_rd_o       = '0;
+    hdr_rd_o.valid = hdr_req_q.valid && !hdr_req_q.noread;
+    hdr_rd_o.src   = hdr_req_q.src;
+    hdr_rd_o.idx   = hdr_req_q.idx;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_req_q  <= '0;
+      hdr_pipe_q <= '0;
+    end else if (restart_i) begin
+      hdr_req_q  <= '0;
+      hdr_pipe_q <= '0;
+    end else begin
+      hdr_pipe_q[0] <= hdr_granted ? hdr_req_q : '0;
+      for (int stage = 1; stage < BUF_RD_LATENCY; stage++) begin
+        hdr_pipe_q[stage] <= hdr_pipe_q[stage-1];
+      end
+      if (hdr_req_load) begin
+        hdr_req_q.valid  <= 1'b1;
+        hdr_req_q.noread <= next_rec_i.internal || next_rec_i.flush;
+        hdr_req_q.rec    <= next_ptr_i;
+        hdr_req_q.src    <= next_rec_i.src;
+        hdr_req_q.idx    <= next_rec_i.entry.idx;
+      end else if (hdr_granted) begin
+        hdr_req_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    hdr_tok_t tok;
+    tok                 = hdr_pipe_q[BUF_RD_LATENCY-1];
+    ctx_push            = tok.valid;
+    ctx_push_val        = '0;
+    ctx_push_val.rec    = tok.rec;
+    ctx_push_val.noread = tok.noread;
+    ctx_push_val.src    = tok.src;
+    ctx_push_val.idx    = tok.idx;
+    if (!tok.noread) begin
+      ctx_push_val.desc   = hdr_rd_i.desc;
+      ctx_push_val.group0 = hdr_rd_i.group0;
+      ctx_push_val.cells  = cells_of(hdr_rd_i.desc);
+    end
+  end
+
+  // ==========================================================================
+  // Link chase
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  egr_ctx_t       ch_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       ch_active;
+  logic       ch_loaded_q;
+  cell_cnt_t  ch_cell_q;
+  logic       ch_grp_valid_q;
+  logic [GROUP_CELLS-1:0][CELL_ADDR_W-1:0] ch_grp_q;
+  logic       link_req_q;
+  cell_addr_t link_addr_q;
+  logic [BUF_RD_LATENCY-1:0] link_pipe_q;
+  logic       link_granted;
+  logic       link_rsp;
+  ing_prog_t  ch_prog;
+  logic       ch_complete;
+  logic       ch_link_ready;
+  logic       ch_push;
+  logic       ch_done;
+  cell_cnt_t  ch_group_end;
+  logic       addr_full;
+  logic       addr_empty;
+  addr_ent_t  addr_head;
+  logic       addr_pop;
+  addr_ent_t  addr_push_val;
+
+  assign ch_ctx    = ctx_q[ctx_ch_q];
+  assign ch_active = ctx_chase_left_q != '0;
+  assign ch_prog   = prog_i[ch_ctx.src];
+  assign ch_complete = !(ch_prog.active && (ch_prog.idx == ch_ctx.idx));
+
+  // The link entry of a group is written once the next group is complete
+  assign ch_group_end  = ch_cell_q + CELL_CNT_W'(GROUP_CELLS);
+  assign ch_link_ready = ch_complete || (ch_prog.cells_written >= ch_group_end);
+
+  assign ch_push = ch_active && ch_loaded_q && ch_grp_valid_q
+                && (ch_cell_q < ch_ctx.cells) && !addr_full;
+  assign ch_done = ch_active && ch_loaded_q && (ch_cell_q == ch_ctx.cells);
+
+  assign link_granted = link_req_q && link_rd_gnt_i;
+  assign link_rsp     = link_pipe_q[BUF_RD_LATENCY-1];
+
+  always_comb begin
+    addr_push_val      = '0;
+    addr_push_val.src  = ch_ctx.src;
+    addr_push_val.idx  = ch_ctx.idx;
+    addr_push_val.number = ch_cell_q;
+    addr_push_val.addr = cell_addr_t'(ch_grp_q[ch_cell_q[1:0]]);
+  end
+
+  always_comb begin
+    link_rd_o       = '0;
+    link_rd_o.valid = link_req_q;
+    link_rd_o.addr  = link_addr_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ch_loaded_q    <= 1'b0;
+      ch_cell_q      <= '0;
+      ch_grp_valid_q <= 1'b0;
+      ch_grp_q       <= '0;
+      link_req_q     <= 1'b0;
+      link_addr_q    <= '0;
+      link_pipe_q    <= '0;
+    end else if (restart_i) begin
+      ch_loaded_q    <= 1'b0;
+      ch_cell_q      <= '0;
+      ch_grp_valid_q <= 1'b0;
+      link_req_q     <= 1'b0;
+      link_pipe_q    <= '0;
+    end else begin
+      link_pipe_q <= {link_pipe_q[BUF_RD_LATENCY-2:0], link_granted};
+
+      if (ch_active && !ch_loaded_q && (ch_ctx.cells != '0)) begin
+        ch_loaded_q    <= 1'b1;
+        ch_cell_q      <= '0;
+        ch_grp_valid_q <= 1'b1;
+        ch_grp_q       <= ch_ctx.group0;
+      end else if (ch_done) begin
+        ch_loaded_q <= 1'b0;
+      end else if (ch_push) begin
+        ch_cell_q <= ch_cell_q + 1'b1;
+        if ((ch_cell_q[1:0] == 2'd3) && (ch_cell_q + 1'b1 < ch_ctx.cells)) begin
+          ch_grp_valid_q <= 1'b0;
+          link_addr_q    <= cell_addr_t'(ch_grp_q[3]);
+        end
+      end
+
+      // Link read of the group just finished, when the ingress has linked it
+      if (link_granted) begin
+        link_req_q <= 1'b0;
+      end else if (ch_active && ch_loaded_q && !ch_grp_valid_q && !link_req_q
+                   && (link_pipe_q == '0) && ch_link_ready) begin
+        link_req_q <= 1'b1;
+      end
+      if (link_rsp) begin
+        ch_grp_valid_q <= 1'b1;
+        ch_grp_q       <= link_rd_i.next;
+      end
+    end
+  end
+
+  gsw_fifo #(
+    .DEPTH(ADDR_DEPTH),
+    .T    (addr_ent_t)
+  ) u_addr_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(restart_i),
+    .push_i (ch_push),
+    .data_i (addr_push_val),
+    .full_o (addr_full),
+    .pop_i  (addr_pop),
+    .data_o (addr_head),
+    .empty_o(addr_empty),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count_o()  // the full flag is enough
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Data reads
+  // ==========================================================================
+  logic       cell_req_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  addr_ent_t  cell_ent_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cell_addr_t [BUF_RD_LATENCY-1:0] cell_pipe_addr_q;
+  logic       [BUF_RD_LATENCY-1:0] cell_pipe_q;
+  logic       cell_granted;
+  logic       data_full;
+  logic       data_empty;
+  egr_data_t  data_head;
+  egr_data_t  data_push_val;
+  logic [$clog2(DATA_DEPTH+1)-1:0] data_count;
+  logic [$clog2(DATA_DEPTH+1)-1:0] data_inflight;
+  ing_prog_t  rd_prog;
+  logic       rd_written;
+  logic       cell_load;
+
+  assign cell_granted = cell_req_q && cell_rd_gnt_i;
+  assign rd_prog      = prog_i[addr_head.src];
+  assign rd_written   = !(rd_prog.active && (rd_prog.idx == addr_head.idx))
+                     || (rd_prog.cells_written > addr_head.number);
+
+  always_comb begin
+    data_inflight = $bits(data_inflight)'(cell_req_q);
+    for (int stage = 0; stage < BUF_RD_LATENCY; stage++) begin
+      data_inflight = data_inflight + $bits(data_inflight)'(cell_pipe_q[stage]);
+    end
+  end
+
+  assign cell_load = (!cell_req_q || cell_granted) && !addr_empty && rd_written
+                  && ((data_count + data_inflight) < $bits(data_count)'(DATA_DEPTH));
+  assign addr_pop  = cell_load && !restart_i;
+
+  always_comb begin
+    cell_rd_o       = '0;
+    cell_rd_o.valid = cell_req_q;
+    cell_rd_o.addr  = cell_ent_q.addr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_req_q       <= 1'b0;
+      cell_ent_q       <= '0;
+      cell_pipe_q      <= '0;
+      cell_pipe_addr_q <= '0;
+    end else if (restart_i) begin
+      cell_req_q  <= 1'b0;
+      cell_pipe_q <= '0;
+    end else begin
+      cell_pipe_q[0]      <= cell_granted;
+      cell_pipe_addr_q[0] <= cell_ent_q.addr;
+      for (int stage = 1; stage < BUF_RD_LATENCY; stage++) begin
+        cell_pipe_q[stage]      <= cell_pipe_q[stage-1];
+        cell_pipe_addr_q[stage] <= cell_pipe_addr_q[stage-1];
+      end
+      if (cell_load) begin
+        cell_req_q <= 1'b1;
+        cell_ent_q <= addr_head;
+      end else if (cell_granted) begin
+        cell_req_q <= 1'b0;
+      end
+    end
+  end
+
+  assign data_push_val.addr = cell_pipe_addr_q[BUF_RD_LATENCY-1];
+  assign data_push_val.data = cell_rd_i.data;
+
+  gsw_fifo #(
+    .DEPTH(DATA_DEPTH),
+    .T    (egr_data_t)
+  ) u_data_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(restart_i),
+    .push_i (cell_pipe_q[BUF_RD_LATENCY-1]),
+    .data_i (data_push_val),
+    .full_o (data_full),
+    .pop_i  (data_pop_i),
+    .data_o (data_head),
+    .empty_o(data_empty),
+    .count_o(data_count)
+  );
+
+  // ==========================================================================
+  // Context FIFO pointers
+  // ==========================================================================
+  logic ch_advance;
+
+  assign ch_advance = ch_done || (ch_active && !ch_loaded_q && (ch_ctx.cells == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_wr_q         <= '0;
+      ctx_rd_q         <= '0;
+      ctx_ch_q         <= '0;
+      ctx_count_q      <= '0;
+      ctx_chase_left_q <= '0;
+    end else if (restart_i) begin
+      ctx_wr_q         <= '0;
+      ctx_rd_q         <= '0;
+      ctx_ch_q         <= '0;
+      ctx_count_q      <= '0;
+      ctx_chase_left_q <= '0;
+    end else begin
+      if (ctx_push) begin
+        ctx_wr_q <= ctx_wr_q + 1'b1;
+      end
+      if (ctx_pop_i) begin
+        ctx_rd_q <= ctx_rd_q + 1'b1;
+      end
+      if (ch_advance) begin
+        ctx_ch_q <= ctx_ch_q + 1'b1;
+      end
+      ctx_count_q      <= ctx_count_q + (CTX_W + 1)'(ctx_push) - (CTX_W + 1)'(ctx_pop_i);
+      ctx_chase_left_q <= ctx_chase_left_q + (CTX_W + 1)'(ctx_push) - (CTX_W + 1)'(ch_advance);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctx_push) begin
+      ctx_q[ctx_wr_q] <= ctx_push_val;
+    end
+  end
+
+  assign ctx_valid_o  = ctx_count_q != '0;
+  assign ctx_o        = ctx_q[ctx_rd_q];
+  assign data_valid_o = !data_empty;
+  assign data_o       = data_head;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `GSW_ASSERT(context_not_overrun,
+              !(ctx_push && (ctx_count_q == (CTX_W + 1)'(CTX_DEPTH)) && !ctx_pop_i))
+  `GSW_ASSERT(context_pop_valid, !ctx_pop_i || ctx_valid_o)
+  `GSW_ASSERT(data_not_overrun, !(cell_pipe_q[BUF_RD_LATENCY-1] && data_full))
+  `GSW_ASSERT(hdr_rsp_on_time,
+              !(ctx_push && !hdr_pipe_q[BUF_RD_LATENCY-1].noread) || hdr_rd_i.valid)
+  `GSW_ASSERT(link_rsp_on_time, !link_rsp || link_rd_i.valid)
+  `GSW_ASSERT(cell_rsp_on_time, !cell_pipe_q[BUF_RD_LATENCY-1] || cell_rd_i.valid)
+  `GSW_ASSERT(hdr_request_held, hdr_rd_o.valid && !hdr_rd_gnt_i && !restart_i |=> $stable(hdr_rd_o))
+  `GSW_ASSERT(link_request_held,
+              link_rd_o.valid && !link_rd_gnt_i && !restart_i |=> $stable(link_rd_o))
+  `GSW_ASSERT(cell_request_held,
+              cell_rd_o.valid && !cell_rd_gnt_i && !restart_i |=> $stable(cell_rd_o))
+  `GSW_ASSERT(cells_within_tlp, !ctx_valid_o || (ctx_o.cells <= CELL_CNT_W'(MAX_TLP_CELLS)))
+
+endmodule

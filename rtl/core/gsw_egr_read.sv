@@ -1,0 +1,816 @@
+// ============================================================================
+// gsw_egr_read.sv : egress read engine of one port
+// ============================================================================
+
+`include "gsw_assert.svh"
+
+module gsw_egr_read
+  import gsw_pkg::*;
+  import gsw_core_pkg::*;
+  import gsw_egr_pkg::*;
+(
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+
+  // Scheduler
+  input  logic                            rec_push_i,
+  input  egr_rec_t                        rec_i,
+  output logic [INFLIGHT_W:0]             rec_count_o,
+  output logic                            freeze_o,
+  output credit_ret_t                     credit_ret_o,
+  output logic                            int_clear_o,
+
+  // Queue manager
+  output qm_sel_t                         retire_o,
+  output qm_rewind_t                      rewind_o,
+  output posted_ret_t                     posted_ret_o,
+  output fin_query_t                      fin_query_o,
+  input  fin_state_t                      fin_state_i,
+
+  // Buffer
+  input  ing_prog_t    [NUM_PORTS-1:0]    prog_i,
+  output hdr_rd_req_t                     hdr_rd_o,
+  input  logic                            hdr_rd_gnt_i,
+  input  hdr_rd_rsp_t                     hdr_rd_i,
+  output cell_req_t                       link_rd_o,
+  input  logic                            link_rd_gnt_i,
+  input  link_rd_rsp_t                    link_rd_i,
+  output cell_req_t                       cell_rd_o,
+  input  logic                            cell_rd_gnt_i,
+  input  cell_rd_rsp_t                    cell_rd_i,
+  output free_req_t                       free_o,
+  output discard_req_t                    discard_o,
+  input  logic                            discard_ready_i,
+
+  // Port
+  output egr_xfer_t                       egr_xfer_o,
+  input  logic                            egr_ready_i,
+  input  egr_done_t                       egr_done_i,
+  input  logic                            flush_i,
+  input  logic                            contained_i,
+
+  // Internal function
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  int_tx_t                         int_tx_i,  // only its descriptor is sent
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                            int_tx_pop_o,
+  output handoff_t                        handoff_o,
+  input  logic                            handoff_ready_i,
+
+  // Events
+  output logic                            posted_drop_o,
+  output logic                            cpl_drop_o
+);
+
+  localparam int unsigned WAIT_W            = $clog2(UNDERRUN_WAIT + 1);
+  localparam int unsigned FREE_DEPTH        = 4;
+  localparam int unsigned CUT_THROUGH_SLACK = 4;
+
+  // Idle cycles after a TLP with data, so that a nullified completion for a
+  // TLP the port cut short arrives before the next TLP starts
+  localparam int unsigned POST_TLP_GAP      = 2;
+  localparam int unsigned GAP_W             = $clog2(POST_TLP_GAP + 1);
+
+  typedef enum logic [2:0] {
+    ST_HEAD    = 3'd0,
+    ST_CELLS   = 3'd1,
+    ST_DISCARD = 3'd2,
+    ST_HANDOFF = 3'd3,
+    ST_WALK    = 3'd4
+  } stream_state_e;
+
+  // ==========================================================================
+  // Issued records
+  // ==========================================================================
+  egr_rec_t   rec_q   [MAX_INFLIGHT];
+  rec_state_e state_q [MAX_INFLIGHT];
+  rec_ptr_t   wr_ptr_q;
+  rec_ptr_t   ret_ptr_q;
+  rec_ptr_t   hd_ptr_q;
+  logic [INFLIGHT_W:0] count_q;
+  logic [INFLIGHT_W:0] hd_left_q;
+
+  // Per record: still counted in its queue, holding credits, completed by
+  // the port, and owning an entry in the free FIFO
+  logic [MAX_INFLIGHT-1:0] queued_q;
+  logic [MAX_INFLIGHT-1:0] credit_q;
+  logic [MAX_INFLIGHT-1:0] done_q;
+  logic [MAX_INFLIGHT-1:0] has_free_q;
+
+  // Stream position: next record to start, and records started but not retired
+  rec_ptr_t            str_ptr_q;
+  logic [INFLIGHT_W:0] str_count_q;
+
+  // Oldest TLP that the port ended nullified on its own
+  logic     pnull_q;
+  rec_ptr_t pnull_rec_q;
+
+  // Restart of the read pipeline from the record after the current one
+  logic     restart;
+  rec_ptr_t restart_ptr;
+  logic [INFLIGHT_W:0] restart_left;
+
+  // Record state writes from the stream and the walk
+  logic       set_state;
+  rec_ptr_t   set_state_ptr;
+  rec_state_e set_state_val;
+  logic       truncate;
+  rec_ptr_t   truncate_ptr;
+
+  // Retirement
+  logic       retire_take;
+  logic       hd_take;
+
+  assign rec_count_o = count_q;
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+  logic      ctx_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  egr_ctx_t  cur;  // the stream needs neither the group nor the read flag
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      ctx_pop;
+  logic      data_valid;
+  egr_data_t data_head;
+  logic      data_pop;
+  logic      data_empty;
+
+  gsw_egr_fetch u_fetch (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .restart_i    (restart),
+    .next_valid_i (hd_left_q != '0),
+    .next_ptr_i   (hd_ptr_q),
+    .next_rec_i   (rec_q[hd_ptr_q]),
+    .next_take_o  (hd_take),
+    .prog_i       (prog_i),
+    .hdr_rd_o     (hdr_rd_o),
+    .hdr_rd_gnt_i (hdr_rd_gnt_i),
+    .hdr_rd_i     (hdr_rd_i),
+    .link_rd_o    (link_rd_o),
+    .link_rd_gnt_i(link_rd_gnt_i),
+    .link_rd_i    (link_rd_i),
+    .cell_rd_o    (cell_rd_o),
+    .cell_rd_gnt_i(cell_rd_gnt_i),
+    .cell_rd_i    (cell_rd_i),
+    .ctx_valid_o  (ctx_valid),
+    .ctx_o        (cur),
+    .ctx_pop_i    (ctx_pop),
+    .data_valid_o (data_valid),
+    .data_o       (data_head),
+    .data_pop_i   (data_pop)
+  );
+
+  assign data_empty = !data_valid;
+
+  // ==========================================================================
+  // Stream
+  // ==========================================================================
+  stream_state_e st_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  egr_rec_t      cur_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cell_cnt_t     sent_q;
+  logic [WAIT_W-1:0] wait_q;
+  logic          underrun_q;
+  logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] held_q;
+  rec_ptr_t      walk_ptr_q;
+  logic [1:0]    freeze_tail_q;
+
+  fin_query_t    query_q;
+  fin_query_t    query;
+  logic          fin_known;
+  logic          fin_good;
+  logic          fin_bad;
+  logic          remove;
+  logic          last_cell;
+  logic          xfer_valid;
+  logic          xfer_accept;
+  egr_xfer_t     xfer;
+
+  assign cur_rec   = rec_q[cur.rec];
+
+  // End status of the TLP at the head, valid once the query has settled
+  always_comb begin
+    query       = '0;
+    query.valid = ctx_valid && !cur_rec.internal;
+    query.src   = cur.src;
+    query.idx   = cur.idx;
+  end
+
+  assign fin_query_o = query;
+  assign fin_known   = query.valid && (query_q == query) && fin_state_i.done;
+  assign fin_good    = fin_known && !fin_state_i.bad;
+  assign fin_bad     = fin_known && fin_state_i.bad;
+
+  assign remove    = cur_rec.flush || flush_i;
+  assign last_cell = (sent_q + 1'b1) == cur.cells;
+
+  // Transfer towards the port
+  logic      free_full;
+  logic      end_now;
+  logic [GAP_W-1:0] gap_q;
+  ing_prog_t cur_prog;
+  logic      cur_ahead;
+
+  // Start a cut-through TLP only once the ingress is close to its end. The
+  // port nullifies a TLP that runs dry, so a start too early costs a resend.
+  assign cur_prog  = prog_i[cur.src];
+  assign cur_ahead = !(cur_prog.active && (cur_prog.idx == cur.idx))
+                  || ((cur_prog.cells_written + CELL_CNT_W'(CUT_THROUGH_SLACK)) >= cur.cells);
+
+  // The port ended the TLP itself when it ran dry, so ours ends nullified too
+  assign end_now = fin_bad || underrun_q || pnull_q;
+
+  always_comb begin
+    xfer_valid = 1'b0;
+    xfer       = '0;
+    xfer.desc  = cur_rec.internal ? int_tx_i.desc : cur.desc;
+    xfer.data  = data_head.data;
+    data_pop   = 1'b0;
+    unique case (st_q)
+      ST_HEAD: begin
+        xfer.hdr = 1'b1;
+        if (ctx_valid && !remove && !pnull_q && (gap_q == '0)) begin
+          if (cur_rec.internal) begin
+            xfer_valid = 1'b1;
+            xfer.last  = 1'b1;
+          end else if (!fin_bad && (cur.cells == '0)) begin
+            xfer_valid = fin_good && !free_full;
+            xfer.last  = 1'b1;
+          end else if (!fin_bad) begin
+            xfer_valid = !data_empty && cur_ahead;
+          end
+        end
+      end
+      ST_CELLS: begin
+        if (end_now) begin
+          xfer_valid   = 1'b1;
+          xfer.last    = 1'b1;
+          xfer.nullify = 1'b1;
+        end else if (!data_empty) begin
+          xfer_valid = !last_cell || (fin_good && !free_full);
+          xfer.last  = last_cell;
+          data_pop   = xfer_valid && egr_ready_i;
+        end
+      end
+      default: begin
+      end
+    endcase
+    xfer.valid = xfer_valid;
+  end
+
+  assign egr_xfer_o  = xfer;
+  assign xfer_accept = xfer_valid && egr_ready_i;
+
+  // --------------------------------------------------------------------------
+  // Stream control
+  // --------------------------------------------------------------------------
+  discard_req_t head_discard_q;
+  handoff_t     handoff_q;
+  rec_ptr_t     rm_ptr_q;
+  logic         restarted_q;
+  logic         start_discard;
+  logic         start_handoff;
+  logic         start_walk;
+  logic         end_nullified;
+  logic         end_good;
+  logic         hdr_accept;
+  logic         cur_oldest;
+  rec_ptr_t     walk_target;
+  free_req_t    free_push_val;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  egr_rec_t     rm_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rm_rec        = rec_q[rm_ptr_q];
+  assign cur_oldest    = cur.rec == ret_ptr_q;
+  assign end_nullified = (st_q == ST_CELLS) && xfer_accept && xfer.nullify;
+  assign end_good      = xfer_accept && xfer.last && !xfer.nullify && !cur_rec.internal;
+  assign hdr_accept    = (st_q == ST_HEAD) && xfer_accept;
+
+  // The walk reaches back to the oldest TLP the port ended nullified
+  assign walk_target = pnull_q ? pnull_rec_q : cur.rec;
+  assign start_walk  = ((st_q == ST_HEAD) && pnull_q)
+                    || (end_nullified && !(fin_bad && !pnull_q && !underrun_q));
+
+  always_comb begin
+    free_push_val       = '0;
+    free_push_val.valid = 1'b1;
+    free_push_val.src   = cur.src;
+    free_push_val.idx   = cur.idx;
+    for (int slot = 0; slot < MAX_TLP_CELLS; slot++) begin
+      free_push_val.cell_valid[slot] = CELL_CNT_W'(slot) < cur.cells;
+      free_push_val.cells[slot]      = (CELL_CNT_W'(slot) == sent_q) ? CELL_ADDR_W'(data_head.addr)
+                                                                     : held_q[slot];
+    end
+  end
+
+  assign handoff_o = handoff_q;
+
+  credit_ret_t stream_ret;
+  credit_ret_t walk_ret;
+
+  always_comb begin
+    ctx_pop                 = 1'b0;
+    set_state               = 1'b0;
+    set_state_ptr           = cur.rec;
+    set_state_val           = REC_SENT;
+    stream_ret              = '0;
+    stream_ret.epoch        = cur_rec.epoch;
+    stream_ret.vc           = cur_rec.vc;
+    stream_ret.cls          = cur_rec.cls;
+    stream_ret.data_credits = cur_rec.entry.data_credits;
+
+    unique case (st_q)
+      ST_HEAD: begin
+        if (ctx_valid && !pnull_q) begin
+          if (remove && cur_rec.internal && cur_oldest) begin
+            ctx_pop          = 1'b1;
+            set_state        = 1'b1;
+            set_state_val    = REC_REMOVED;
+            stream_ret.valid = cur_rec.consumed;
+          end else if (xfer_accept && xfer.last) begin
+            ctx_pop       = 1'b1;
+            set_state     = 1'b1;
+            set_state_val = REC_SENT;
+          end
+        end
+      end
+      ST_CELLS: begin
+        if (xfer_accept && xfer.last) begin
+          set_state = 1'b1;
+          if (xfer.nullify) begin
+            set_state_val    = (fin_bad && !pnull_q && !underrun_q) ? REC_SENT_BAD : REC_SENT_RETRY;
+            stream_ret.valid = fin_bad && !pnull_q && !underrun_q && cur_rec.consumed;
+          end else begin
+            set_state_val = REC_SENT;
+            ctx_pop       = 1'b1;
+          end
+        end
+      end
+      ST_DISCARD: begin
+        if (discard_ready_i) begin
+          set_state_ptr    = rm_ptr_q;
+          set_state        = 1'b1;
+          set_state_val    = REC_REMOVED;
+          stream_ret.epoch        = rm_rec.epoch;
+          stream_ret.vc           = rm_rec.vc;
+          stream_ret.cls          = rm_rec.cls;
+          stream_ret.data_credits = rm_rec.entry.data_credits;
+          stream_ret.valid = rm_rec.consumed;
+          ctx_pop          = !restarted_q;
+        end
+      end
+      ST_HANDOFF: begin
+        if (handoff_ready_i) begin
+          set_state_ptr    = rm_ptr_q;
+          set_state        = 1'b1;
+          set_state_val    = REC_REMOVED;
+          stream_ret.epoch        = rm_rec.epoch;
+          stream_ret.vc           = rm_rec.vc;
+          stream_ret.cls          = rm_rec.cls;
+          stream_ret.data_credits = rm_rec.entry.data_credits;
+          stream_ret.valid = rm_rec.consumed;
+          ctx_pop          = !restarted_q;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Removal at the head waits until every earlier TLP has retired, so a later
+  // rewind never reaches past an entry that is already gone.
+  always_comb begin
+    start_discard = 1'b0;
+    start_handoff = 1'b0;
+    if ((st_q == ST_HEAD) && ctx_valid && !cur_rec.internal && !pnull_q && cur_oldest) begin
+      if (remove && fin_known) begin
+        if ((cur_rec.cls == CLASS_NP) && fin_good) begin
+          start_handoff = 1'b1;
+        end else begin
+          start_discard = 1'b1;
+        end
+      end else if (!remove && fin_bad) begin
+        start_discard = 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pipeline restart
+  // --------------------------------------------------------------------------
+  // Reads of a TLP that is about to be discarded are flushed first, so no
+  // read of its cells is outstanding once the buffer starts walking its list.
+  logic     walk_last;
+  rec_ptr_t after_cur;
+  logic     restart_drops_push;
+
+  assign walk_last = walk_ptr_q == rm_ptr_q;
+  assign after_cur = wr_ptr_q - cur.rec - 1'b1;
+
+  always_comb begin
+    restart            = 1'b0;
+    restart_drops_push = 1'b0;
+    restart_ptr        = cur.rec + 1'b1;
+    restart_left       = (INFLIGHT_W + 1)'(after_cur);
+    if ((start_discard || start_handoff) && (cur.cells != '0)) begin
+      restart = 1'b1;
+    end
+    if (end_nullified) begin
+      restart = 1'b1;
+    end
+    if (start_walk) begin
+      restart            = 1'b1;
+      restart_ptr        = str_ptr_q + INFLIGHT_W'(hdr_accept);
+      restart_left       = '0;
+      restart_drops_push = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_q           <= ST_HEAD;
+      sent_q         <= '0;
+      wait_q         <= '0;
+      underrun_q     <= 1'b0;
+      restarted_q    <= 1'b0;
+      rm_ptr_q       <= '0;
+      held_q         <= '0;
+      walk_ptr_q     <= '0;
+      head_discard_q <= '0;
+      handoff_q      <= '0;
+      query_q        <= '0;
+      freeze_tail_q  <= '0;
+      gap_q          <= '0;
+    end else begin
+      query_q       <= query;
+      freeze_tail_q <= {freeze_tail_q[0], st_q == ST_WALK};
+      if ((st_q == ST_CELLS) && xfer_accept && xfer.last) begin
+        gap_q <= GAP_W'(POST_TLP_GAP);
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
+
+      unique case (st_q)
+        ST_HEAD: begin
+          sent_q      <= '0;
+          wait_q      <= '0;
+          underrun_q  <= 1'b0;
+          rm_ptr_q    <= cur.rec;
+          restarted_q <= restart;
+          if (start_walk) begin
+            st_q       <= ST_WALK;
+            rm_ptr_q   <= walk_target;
+            walk_ptr_q <= wr_ptr_q + INFLIGHT_W'(rec_push_i) - 1'b1;
+          end else if (start_handoff) begin
+            st_q             <= ST_HANDOFF;
+            handoff_q.valid  <= 1'b1;
+            handoff_q.src    <= cur.src;
+            handoff_q.idx    <= cur.idx;
+            handoff_q.reason <= contained_i ? INT_FLUSHED : INT_DOWN;
+          end else if (start_discard) begin
+            st_q                 <= ST_DISCARD;
+            head_discard_q.valid <= 1'b1;
+            head_discard_q.src   <= cur.src;
+            head_discard_q.idx   <= cur.idx;
+          end else if (xfer_accept && !xfer.last) begin
+            st_q <= ST_CELLS;
+          end
+        end
+        ST_CELLS: begin
+          if (xfer_accept) begin
+            if (!xfer.nullify) begin
+              held_q[sent_q] <= CELL_ADDR_W'(data_head.addr);
+              sent_q         <= sent_q + 1'b1;
+            end
+            wait_q <= '0;
+            if (xfer.last) begin
+              if (start_walk) begin
+                st_q       <= ST_WALK;
+                rm_ptr_q   <= walk_target;
+                walk_ptr_q <= wr_ptr_q + INFLIGHT_W'(rec_push_i) - 1'b1;
+              end else begin
+                st_q <= ST_HEAD;
+              end
+            end
+          end else if (data_empty && egr_ready_i && !underrun_q) begin
+            wait_q <= wait_q + 1'b1;
+            if (wait_q == WAIT_W'(UNDERRUN_WAIT - 1)) begin
+              underrun_q <= 1'b1;
+            end
+          end
+        end
+        ST_DISCARD: begin
+          if (discard_ready_i) begin
+            head_discard_q.valid <= 1'b0;
+            st_q                 <= ST_HEAD;
+          end
+        end
+        ST_HANDOFF: begin
+          if (handoff_ready_i) begin
+            handoff_q.valid <= 1'b0;
+            st_q            <= ST_HEAD;
+          end
+        end
+        ST_WALK: begin
+          walk_ptr_q <= walk_ptr_q - 1'b1;
+          if (walk_last) begin
+            st_q <= ST_HEAD;
+          end
+        end
+        default: begin
+          st_q <= ST_HEAD;
+        end
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Rewind walk, newest record first
+  // --------------------------------------------------------------------------
+  // Records the port has not seen are dropped. Records it has seen stay and
+  // wait for their nullified completions, but their queues are rewound.
+  /* verilator lint_off UNUSEDSIGNAL */
+  egr_rec_t walk_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     walk_seen;
+  rec_ptr_t walk_offset;
+  logic     walk_step;
+
+  assign walk_rec  = rec_q[walk_ptr_q];
+  assign walk_step = st_q == ST_WALK;
+  assign walk_offset = walk_ptr_q - ret_ptr_q;
+  assign walk_seen   = (INFLIGHT_W + 1)'(walk_offset) < str_count_q;
+
+  always_comb begin
+    rewind_o     = '0;
+    walk_ret     = '0;
+    truncate     = walk_step && walk_last;
+    if (walk_step && queued_q[walk_ptr_q]) begin
+      rewind_o.valid = !walk_rec.internal;
+      rewind_o.src   = walk_rec.src;
+      rewind_o.vc    = walk_rec.vc;
+      rewind_o.cls   = walk_rec.cls;
+      rewind_o.entry = walk_rec.entry;
+    end
+    walk_ret.valid        = walk_step && credit_q[walk_ptr_q] && walk_rec.consumed;
+    walk_ret.epoch        = walk_rec.epoch;
+    walk_ret.vc           = walk_rec.vc;
+    walk_ret.cls          = walk_rec.cls;
+    walk_ret.data_credits = walk_rec.entry.data_credits;
+  end
+
+  assign credit_ret_o = walk_step ? walk_ret : stream_ret;
+  assign freeze_o     = walk_step || (|freeze_tail_q) || pnull_q;
+
+  // ==========================================================================
+  // Completions from the port
+  // ==========================================================================
+  // Every TLP whose header the port took gets exactly one completion, in order.
+  rec_ptr_t seen_head;
+  logic     seen_empty;
+  logic     done_port_null;
+
+  gsw_fifo #(
+    .DEPTH(MAX_INFLIGHT),
+    .T    (rec_ptr_t)
+  ) u_seen_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(1'b0),
+    .push_i (hdr_accept),
+    .data_i (cur.rec),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .full_o (),  // one entry per record at most
+    .pop_i  (egr_done_i.valid),
+    .data_o (seen_head),
+    .empty_o(seen_empty),
+    .count_o()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // A nullified completion for a TLP the engine did not nullify
+  assign done_port_null = egr_done_i.valid && egr_done_i.nullified
+                       && ((state_q[seen_head] == REC_SENT) || (state_q[seen_head] == REC_ISSUED));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pnull_q     <= 1'b0;
+      pnull_rec_q <= '0;
+    end else if (start_walk) begin
+      pnull_q <= 1'b0;
+    end else if (done_port_null && !pnull_q) begin
+      pnull_q     <= 1'b1;
+      pnull_rec_q <= seen_head;
+    end
+  end
+
+  // ==========================================================================
+  // Retirement in issue order
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  egr_rec_t   ret_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rec_state_e ret_state;
+  logic       ret_done;
+  logic       ret_sent;
+  logic       ret_ready;
+  logic       ret_release;
+  logic       ret_pop;
+  logic       ret_discard;
+  free_req_t  free_head;
+  logic       free_empty;
+  logic       free_pop;
+
+  assign ret_rec   = rec_q[ret_ptr_q];
+  assign ret_state = state_q[ret_ptr_q];
+  assign ret_done  = done_q[ret_ptr_q];
+  assign ret_sent  = (ret_state == REC_SENT) || (ret_state == REC_SENT_BAD)
+                  || (ret_state == REC_SENT_RETRY);
+
+  // Bad TLPs are discarded only here, once nothing before them can rewind
+  assign ret_discard = ret_sent && ret_done && (ret_state == REC_SENT_BAD);
+  assign ret_ready   = (count_q != '0) && !walk_step && !pnull_q
+                    && ((ret_sent && ret_done) || (ret_state == REC_REMOVED))
+                    && (!ret_discard || discard_ready_i);
+  assign ret_pop     = ret_ready && (str_count_q != '0);
+  assign ret_release = ret_pop && (ret_state != REC_SENT_RETRY) && queued_q[ret_ptr_q];
+  assign retire_take = ret_pop;
+  assign free_pop    = ret_pop && has_free_q[ret_ptr_q];
+
+  always_comb begin
+    discard_o = head_discard_q;
+    if (ret_discard && (count_q != '0) && !walk_step && !pnull_q) begin
+      discard_o.valid = 1'b1;
+      discard_o.src   = ret_rec.src;
+      discard_o.idx   = ret_rec.entry.idx;
+    end
+  end
+
+  gsw_fifo #(
+    .DEPTH(FREE_DEPTH),
+    .T    (free_req_t)
+  ) u_free_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(1'b0),
+    .push_i (end_good),
+    .data_i (free_push_val),
+    .full_o (free_full),
+    .pop_i  (free_pop),
+    .data_o (free_head),
+    .empty_o(free_empty),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count_o()  // the full flag is enough
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Cells go back only once the port confirms the TLP left un-nullified
+  always_comb begin
+    free_o       = free_head;
+    free_o.valid = free_pop && (ret_state == REC_SENT);
+  end
+
+  always_comb begin
+    retire_o       = '0;
+    retire_o.valid = ret_release && !ret_rec.internal;
+    retire_o.src   = ret_rec.src;
+    retire_o.vc    = ret_rec.vc;
+    retire_o.cls   = ret_rec.cls;
+
+    posted_ret_o       = '0;
+    posted_ret_o.valid = ret_release && !ret_rec.internal && (ret_rec.cls == CLASS_P);
+    posted_ret_o.src   = ret_rec.src;
+    posted_ret_o.vc    = ret_rec.vc;
+
+    int_tx_pop_o = ret_release && ret_rec.internal;
+    int_clear_o  = int_tx_pop_o || (walk_step && walk_rec.internal && queued_q[walk_ptr_q]);
+  end
+
+  // Drop counts at the point of removal
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_drop_o <= 1'b0;
+      cpl_drop_o    <= 1'b0;
+    end else begin
+      posted_drop_o <= 1'b0;
+      cpl_drop_o    <= 1'b0;
+      if ((st_q == ST_HEAD) && ctx_valid && remove && cur_rec.internal
+          && cur_oldest && !pnull_q) begin
+        posted_drop_o <= cur_rec.cls == CLASS_P;
+        cpl_drop_o    <= cur_rec.cls != CLASS_P;
+      end
+      if (start_discard && remove && fin_good) begin
+        posted_drop_o <= cur_rec.cls == CLASS_P;
+        cpl_drop_o    <= cur_rec.cls == CLASS_CPL;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Record FIFO
+  // ==========================================================================
+  logic                    str_take;
+
+  // Records the stream has taken, either sent to the port or removed
+  assign str_take      = hdr_accept || (set_state && (set_state_val == REC_REMOVED));
+  assign truncate_ptr  = str_ptr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rec_push_i) begin
+      rec_q[wr_ptr_q] <= rec_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q    <= '0;
+      ret_ptr_q   <= '0;
+      hd_ptr_q    <= '0;
+      str_ptr_q   <= '0;
+      count_q     <= '0;
+      str_count_q <= '0;
+      hd_left_q   <= '0;
+      queued_q    <= '0;
+      credit_q    <= '0;
+      done_q      <= '0;
+      has_free_q  <= '0;
+      for (int rec = 0; rec < MAX_INFLIGHT; rec++) begin
+        state_q[rec] <= REC_ISSUED;
+      end
+    end else begin
+      if (rec_push_i) begin
+        state_q[wr_ptr_q]    <= REC_ISSUED;
+        queued_q[wr_ptr_q]   <= 1'b1;
+        credit_q[wr_ptr_q]   <= rec_i.consumed;
+        done_q[wr_ptr_q]     <= 1'b0;
+        has_free_q[wr_ptr_q] <= 1'b0;
+      end
+      if (set_state) begin
+        state_q[set_state_ptr] <= set_state_val;
+      end
+      if (stream_ret.valid) begin
+        credit_q[set_state_ptr] <= 1'b0;
+      end
+      if (end_good) begin
+        has_free_q[cur.rec] <= 1'b1;
+      end
+      if (egr_done_i.valid) begin
+        done_q[seen_head] <= 1'b1;
+      end
+
+      // A walked record keeps its place only if the port has seen it
+      if (walk_step) begin
+        queued_q[walk_ptr_q] <= 1'b0;
+        credit_q[walk_ptr_q] <= 1'b0;
+        if (walk_seen) begin
+          state_q[walk_ptr_q] <= REC_SENT_RETRY;
+        end
+      end
+
+      if (truncate) begin
+        wr_ptr_q <= truncate_ptr;
+        count_q  <= str_count_q;
+      end else begin
+        wr_ptr_q <= wr_ptr_q + INFLIGHT_W'(rec_push_i);
+        count_q  <= count_q + (INFLIGHT_W + 1)'(rec_push_i) - (INFLIGHT_W + 1)'(retire_take);
+      end
+      if (retire_take) begin
+        ret_ptr_q <= ret_ptr_q + 1'b1;
+      end
+      if (str_take) begin
+        str_ptr_q <= str_ptr_q + 1'b1;
+      end
+      str_count_q <= str_count_q + (INFLIGHT_W + 1)'(str_take) - (INFLIGHT_W + 1)'(retire_take);
+
+      if (restart) begin
+        hd_ptr_q  <= restart_ptr;
+        hd_left_q <= restart_left + (INFLIGHT_W + 1)'(rec_push_i && !restart_drops_push);
+      end else begin
+        hd_ptr_q  <= hd_ptr_q + INFLIGHT_W'(hd_take);
+        hd_left_q <= hd_left_q + (INFLIGHT_W + 1)'(rec_push_i) - (INFLIGHT_W + 1)'(hd_take);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `GSW_ASSERT(record_push_has_room, !rec_push_i || (count_q < (INFLIGHT_W + 1)'(MAX_INFLIGHT)))
+  `GSW_ASSERT(no_push_while_walking, !(rec_push_i && walk_step))
+  `GSW_ASSERT(xfer_held, (st_q == ST_CELLS) && xfer_valid && !egr_ready_i |=> xfer_valid)
+  `GSW_ASSERT(done_for_seen_record, !egr_done_i.valid || !seen_empty)
+  `GSW_ASSERT(done_nullified_when_expected,
+              !(egr_done_i.valid && !egr_done_i.nullified)
+              || (state_q[seen_head] == REC_SENT) || (state_q[seen_head] == REC_ISSUED))
+  `GSW_ASSERT(handoff_held, !(handoff_q.valid && !handoff_ready_i) || (st_q == ST_HANDOFF))
+  `GSW_ASSERT(one_discard_source,
+              !(head_discard_q.valid && ret_discard && (count_q != '0) && !walk_step && !pnull_q))
+  `GSW_ASSERT(free_has_entry, !free_pop || !free_empty)
+  `GSW_ASSERT(stream_behind_issue, str_count_q <= count_q)
+
+endmodule

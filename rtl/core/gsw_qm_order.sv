@@ -1,0 +1,99 @@
+// ============================================================================
+// gsw_qm_order.sv : posted counts for the ordering barriers
+// ============================================================================
+
+`include "gsw_assert.svh"
+
+module gsw_qm_order
+  import gsw_pkg::*;
+  import gsw_core_pkg::*;
+  import gsw_egr_pkg::*;
+(
+  input  logic                                                      clk_i,
+  input  logic                                                      rst_ni,
+
+  // Enqueues per source
+  input  enq_t        [NUM_PORTS-1:0]                               enq_i,
+  output order_cnt_t  [NUM_PORTS-1:0]                               enq_barrier_o,
+
+  // Posted removals per engine
+  input  posted_ret_t [NUM_ENGINES-1:0]                             posted_ret_i,
+
+  // Counts per source, destination and VC
+  output order_cnt_t  [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]   enq_cnt_o,
+  output order_cnt_t  [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]   ret_cnt_o,
+  output logic        [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]   id_uniform_o,
+  output logic        [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0][15:0] id_value_o
+);
+
+  // --------------------------------------------------------------------------
+  // Counters
+  // --------------------------------------------------------------------------
+  order_cnt_t [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]        enq_cnt_q;
+  order_cnt_t [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]        ret_cnt_q;
+  logic       [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]        uniform_q;
+  logic       [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0][15:0]  id_q;
+
+  for (genvar src = 0; src < NUM_PORTS; src++) begin : g_src
+    dest_id_t enq_dest;
+    vc_id_t   enq_vc;
+    logic     enq_posted;
+
+    assign enq_dest   = enq_i[src].desc.dest;
+    assign enq_vc     = enq_i[src].desc.egr_vc;
+    assign enq_posted = enq_i[src].valid && (enq_i[src].desc.cls == CLASS_P);
+
+    assign enq_barrier_o[src] = enq_cnt_q[src][enq_dest][enq_vc];
+
+    for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_dest
+      for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+        logic       bump_enq;
+        logic       bump_ret;
+        order_cnt_t outstanding;
+
+        assign bump_enq    = enq_posted && (enq_dest == DEST_W'(dest)) && (enq_vc == VC_W'(vc));
+        assign outstanding = enq_cnt_q[src][dest][vc] - ret_cnt_q[src][dest][vc];
+
+        if (dest < NUM_ENGINES) begin : g_ret
+          assign bump_ret = posted_ret_i[dest].valid
+                         && (posted_ret_i[dest].src == PORT_W'(src))
+                         && (posted_ret_i[dest].vc == VC_W'(vc));
+        end else begin : g_no_ret
+          assign bump_ret = 1'b0;
+        end
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            enq_cnt_q[src][dest][vc] <= '0;
+            ret_cnt_q[src][dest][vc] <= '0;
+            uniform_q[src][dest][vc] <= 1'b1;
+            id_q[src][dest][vc]      <= '0;
+          end else begin
+            if (bump_enq) begin
+              enq_cnt_q[src][dest][vc] <= enq_cnt_q[src][dest][vc] + 1'b1;
+              if (outstanding == '0) begin
+                uniform_q[src][dest][vc] <= 1'b1;
+                id_q[src][dest][vc]      <= enq_i[src].desc.order_id;
+              end else if (id_q[src][dest][vc] != enq_i[src].desc.order_id) begin
+                uniform_q[src][dest][vc] <= 1'b0;
+              end
+            end
+            if (bump_ret) begin
+              ret_cnt_q[src][dest][vc] <= ret_cnt_q[src][dest][vc] + 1'b1;
+            end
+          end
+        end
+
+        // Retired never passes enqueued, and a partition holds at most 256
+        `GSW_ASSERT(retire_behind_enqueue, !(bump_ret && (outstanding == '0)))
+        `GSW_ASSERT(outstanding_in_range, outstanding <= ORDER_CNT_W'(HDR_ENTRIES))
+      end
+    end
+  end
+
+  assign enq_cnt_o    = enq_cnt_q;
+  assign ret_cnt_o    = ret_cnt_q;
+  assign id_uniform_o = uniform_q;
+  assign id_value_o   = id_q;
+
+endmodule

@@ -1,0 +1,278 @@
+// ============================================================================
+// gsw_qm_queues.sv : queue pointers and successors of one engine
+// ============================================================================
+
+`include "gsw_assert.svh"
+
+module gsw_qm_queues
+  import gsw_pkg::*;
+  import gsw_core_pkg::*;
+  import gsw_egr_pkg::*;
+#(
+  parameter int unsigned ENGINE = 0
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+
+  // Enqueues and link store writes per source
+  input  enq_t        [NUM_PORTS-1:0]     enq_i,
+  input  order_cnt_t  [NUM_PORTS-1:0]     enq_barrier_i,
+  output link_wr_t    [NUM_PORTS-1:0]     link_wr_o,
+
+  // Successor fetch from the link stores
+  output link_fetch_t                     fetch_o,
+  input  logic                            fetch_gnt_i,
+  input  qm_entry_t                       fetch_data_i,
+
+  // Scheduler side
+  output qm_cand_array_t                  cand_o,
+  input  qm_sel_t                         issue_i,
+  input  qm_sel_t                         retire_i,
+  input  qm_rewind_t                      rewind_i
+);
+
+  typedef enum logic [1:0] {
+    CAND_NONE  = 2'd0,
+    CAND_VALID = 2'd1,
+    CAND_FETCH = 2'd2,
+    CAND_WAIT  = 2'd3
+  } cand_state_e;
+
+  typedef logic [QUEUE_W-1:0] queue_idx_t;
+
+  function automatic queue_idx_t queue_of(port_id_t src, vc_id_t vc, tlp_class_e cls);
+    return QUEUE_W'((int'(src) * NUM_VCS + int'(vc)) * NUM_CLASSES + int'(cls));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Queue state
+  // --------------------------------------------------------------------------
+  logic        [QCOUNT_W-1:0] count_q  [NUM_QUEUES];
+  logic        [ISSUED_W-1:0] issued_q [NUM_QUEUES];
+  cand_state_e                state_q  [NUM_QUEUES];
+  hdr_idx_t                   tail_q   [NUM_QUEUES];
+  hdr_idx_t                   last_q   [NUM_QUEUES];
+  qm_entry_t                  cand_q   [NUM_QUEUES];
+
+  // --------------------------------------------------------------------------
+  // Enqueue decode
+  // --------------------------------------------------------------------------
+  logic      [NUM_QUEUES-1:0] enq_hit;
+  qm_entry_t [NUM_PORTS-1:0]  enq_entry;
+  queue_idx_t [NUM_PORTS-1:0] enq_queue;
+  logic      [NUM_PORTS-1:0]  enq_mine;
+
+  for (genvar src = 0; src < NUM_PORTS; src++) begin : g_enq
+    assign enq_mine[src]  = enq_i[src].valid && (enq_i[src].desc.dest == DEST_W'(ENGINE));
+    assign enq_queue[src] = queue_of(PORT_W'(src), enq_i[src].desc.egr_vc, enq_i[src].desc.cls);
+
+    assign enq_entry[src].idx          = enq_i[src].idx;
+    assign enq_entry[src].data_credits = enq_i[src].desc.data_credits;
+    assign enq_entry[src].barrier      = enq_barrier_i[src];
+    assign enq_entry[src].relaxed      = enq_i[src].desc.relaxed;
+    assign enq_entry[src].id_ordered   = enq_i[src].desc.id_ordered;
+    assign enq_entry[src].order_id     = enq_i[src].desc.order_id;
+
+    // Link the new entry behind the current tail. Fields stay zero when idle
+    // because the link store ORs the writes of all engines.
+    always_comb begin
+      link_wr_o[src] = '0;
+      if (enq_mine[src] && (count_q[enq_queue[src]] != '0)) begin
+        link_wr_o[src].valid = 1'b1;
+        link_wr_o[src].addr  = tail_q[enq_queue[src]];
+        link_wr_o[src].next  = enq_entry[src];
+      end
+    end
+
+    if (ENGINE == src) begin : g_no_self
+      `GSW_ASSERT(no_enqueue_to_self, !enq_mine[src])
+    end
+  end
+
+  always_comb begin
+    enq_hit = '0;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      if (enq_mine[src]) begin
+        enq_hit[enq_queue[src]] = 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Scheduler events
+  // --------------------------------------------------------------------------
+  queue_idx_t issue_queue;
+  queue_idx_t retire_queue;
+  queue_idx_t rewind_queue;
+  logic       issue_needs_fetch;
+
+  assign issue_queue  = queue_of(issue_i.src, issue_i.vc, issue_i.cls);
+  assign retire_queue = queue_of(retire_i.src, retire_i.vc, retire_i.cls);
+  assign rewind_queue = queue_of(rewind_i.src, rewind_i.vc, rewind_i.cls);
+
+  assign issue_needs_fetch = issue_i.valid
+                          && (count_q[issue_queue] > QCOUNT_W'(issued_q[issue_queue]) + 1'b1);
+
+  // --------------------------------------------------------------------------
+  // Successor fetch
+  // --------------------------------------------------------------------------
+  link_fetch_t         fetch_q;
+  queue_idx_t          fetch_queue_q;
+  logic                rsp_valid_q;
+  queue_idx_t          rsp_queue_q;
+  logic                fetch_live;
+  logic                fetch_free;
+  logic [NUM_QUEUES-1:0] retry_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_QUEUES-1:0] retry_gnt;  // index output is used instead
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [QUEUE_W-1:0]  retry_idx;
+  logic                retry_valid;
+  logic                fetch_granted;
+
+  // A held request is withdrawn once its queue no longer waits for it
+  assign fetch_live    = fetch_q.valid && (state_q[fetch_queue_q] == CAND_FETCH);
+  assign fetch_granted = fetch_live && fetch_gnt_i;
+  assign fetch_free    = !fetch_live || fetch_gnt_i;
+
+  always_comb begin
+    fetch_o       = fetch_q;
+    fetch_o.valid = fetch_live;
+  end
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      retry_req[queue] = (state_q[queue] == CAND_FETCH)
+                      && !(fetch_q.valid && (fetch_queue_q == QUEUE_W'(queue)));
+    end
+  end
+
+  gsw_rr_arb #(
+    .N(NUM_QUEUES)
+  ) u_retry_arb (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (retry_req),
+    .advance_i  (fetch_free && !issue_needs_fetch),
+    .gnt_o      (retry_gnt),
+    .gnt_idx_o  (retry_idx),
+    .gnt_valid_o(retry_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q       <= '0;
+      fetch_queue_q <= '0;
+      rsp_valid_q   <= 1'b0;
+      rsp_queue_q   <= '0;
+    end else begin
+      rsp_valid_q <= fetch_granted;
+      if (fetch_granted) begin
+        rsp_queue_q <= fetch_queue_q;
+      end
+
+      if (fetch_free) begin
+        if (issue_needs_fetch) begin
+          fetch_q.valid <= 1'b1;
+          fetch_q.src   <= issue_i.src;
+          fetch_q.addr  <= cand_q[issue_queue].idx;
+          fetch_queue_q <= issue_queue;
+        end else if (retry_valid) begin
+          fetch_q.valid <= 1'b1;
+          fetch_q.src   <= QUEUE_SRC[retry_idx];
+          fetch_q.addr  <= last_q[retry_idx];
+          fetch_queue_q <= retry_idx;
+        end else begin
+          fetch_q.valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-queue update
+  // --------------------------------------------------------------------------
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
+    localparam int unsigned SRC = queue / (NUM_VCS * NUM_CLASSES);
+
+    logic do_enq;
+    logic do_issue;
+    logic do_retire;
+    logic do_rewind;
+    logic do_grant;
+    logic do_rsp;
+    logic succ_follows;
+
+    assign do_enq    = enq_hit[queue];
+    assign do_issue  = issue_i.valid && (issue_queue == QUEUE_W'(queue));
+    assign do_retire = retire_i.valid && (retire_queue == QUEUE_W'(queue));
+    assign do_rewind = rewind_i.valid && (rewind_queue == QUEUE_W'(queue));
+    assign do_grant  = fetch_granted && (fetch_queue_q == QUEUE_W'(queue));
+    assign do_rsp    = rsp_valid_q && (rsp_queue_q == QUEUE_W'(queue));
+
+    // Another entry already sits behind the one being issued
+    assign succ_follows = count_q[queue] > QCOUNT_W'(issued_q[queue]) + 1'b1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[queue]  <= '0;
+        issued_q[queue] <= '0;
+        state_q[queue]  <= CAND_NONE;
+        tail_q[queue]   <= '0;
+        last_q[queue]   <= '0;
+        cand_q[queue]   <= '0;
+      end else begin
+        // Occupancy
+        count_q[queue]  <= count_q[queue] + QCOUNT_W'(do_enq) - QCOUNT_W'(do_retire);
+        issued_q[queue] <= issued_q[queue] + ISSUED_W'(do_issue)
+                         - ISSUED_W'(do_retire) - ISSUED_W'(do_rewind);
+        if (do_enq) begin
+          tail_q[queue] <= enq_entry[SRC].idx;
+        end
+
+        // Candidate, oldest source first: rewind, issue, fetch, enqueue
+        if (do_rewind) begin
+          state_q[queue] <= CAND_VALID;
+          cand_q[queue]  <= rewind_i.entry;
+        end else if (do_issue) begin
+          last_q[queue] <= cand_q[queue].idx;
+          if (succ_follows) begin
+            state_q[queue] <= CAND_FETCH;
+          end else if (do_enq) begin
+            state_q[queue] <= CAND_VALID;
+            cand_q[queue]  <= enq_entry[SRC];
+          end else begin
+            state_q[queue] <= CAND_NONE;
+          end
+        end else if (do_grant) begin
+          state_q[queue] <= CAND_WAIT;
+        end else if (do_rsp && (state_q[queue] == CAND_WAIT)) begin
+          state_q[queue] <= CAND_VALID;
+          cand_q[queue]  <= fetch_data_i;
+        end else if (do_enq && (state_q[queue] == CAND_NONE)) begin
+          state_q[queue] <= CAND_VALID;
+          cand_q[queue]  <= enq_entry[SRC];
+        end
+      end
+    end
+
+    assign cand_o[SRC][(queue / NUM_CLASSES) % NUM_VCS][queue % NUM_CLASSES].valid =
+        state_q[queue] == CAND_VALID;
+    assign cand_o[SRC][(queue / NUM_CLASSES) % NUM_VCS][queue % NUM_CLASSES].entry =
+        cand_q[queue];
+
+    // Occupancy and candidate agree
+    `GSW_ASSERT(occupancy_in_range,
+                !(do_enq && !do_retire && (count_q[queue] == QCOUNT_W'(HDR_ENTRIES)))
+                && !(do_retire && ((count_q[queue] == '0) || (issued_q[queue] == '0)))
+                && !(do_rewind && (issued_q[queue] == '0))
+                && (QCOUNT_W'(issued_q[queue]) <= count_q[queue])
+                && (issued_q[queue] <= ISSUED_W'(MAX_INFLIGHT)))
+    `GSW_ASSERT(candidate_matches_count,
+                (count_q[queue] > QCOUNT_W'(issued_q[queue])) == (state_q[queue] != CAND_NONE))
+    `GSW_ASSERT(issue_only_valid, !do_issue || ((state_q[queue] == CAND_VALID) && !do_rewind))
+  end
+
+  `GSW_ASSERT(fetch_grant_known, !fetch_q.valid || !$isunknown(fetch_gnt_i))
+
+endmodule
