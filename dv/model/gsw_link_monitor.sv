@@ -1,0 +1,42 @@
+// ============================================================================
+// gsw_link_monitor.sv : PHY stream monitor feeding the reference model
+// ============================================================================
+
+module gsw_link_monitor
+  import gsw_pkg::*;
+  import gsw_model_pkg::*;
+(
+  input logic                       clk_i,
+  input logic                       rst_ni,
+  input phy_beat_t [NUM_PORTS-1:0]  phy_rx_i,
+  input logic      [NUM_PORTS-1:0]  link_up_i,
+  input phy_beat_t [NUM_PORTS-1:0]  phy_tx_o,
+  input logic      [NUM_PORTS-1:0]  phy_tx_ready_i,
+  input logic      [NUM_PORTS-1:0]  link_disable_o
+);
+
+  gsw_env env;
+
+  initial begin
+    env = get_env();
+  end
+
+  // Sampled on the falling edge, where every stream driven from the rising edge is stable
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        env.link_down(port);
+      end
+    end else begin
+      env.cycle++;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        env.rx_beat(port, phy_rx_i[port], link_up_i[port]);
+        env.tx_beat(port, phy_tx_o[port], phy_tx_ready_i[port], link_up_i[port]);
+        if (link_disable_o[port]) begin
+          env.link_disable_seen[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

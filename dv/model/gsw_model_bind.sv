@@ -1,0 +1,13 @@
+// ============================================================================
+// gsw_model_bind.sv : attach the link monitor to the switch
+// ============================================================================
+
+bind gsw_top gsw_link_monitor u_link_monitor (
+  .clk_i         (clk_i),
+  .rst_ni        (rst_ni),
+  .phy_rx_i      (phy_rx_i),
+  .link_up_i     (link_up_i),
+  .phy_tx_o      (phy_tx_o),
+  .phy_tx_ready_i(phy_tx_ready_i),
+  .link_disable_o(link_disable_o)
+);

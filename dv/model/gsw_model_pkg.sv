@@ -1,0 +1,1671 @@
+// ============================================================================
+// gsw_model_pkg.sv : switch reference model and scoreboard
+// ============================================================================
+
+package gsw_model_pkg;
+
+  import gsw_pkg::*;
+  import gsw_tlp_pkg::*;
+  import gsw_dllp_pkg::*;
+
+  localparam int SRC_INTERNAL = 8;
+  localparam int NO_PORT      = -1;
+
+  // Configuration register DW indices of the Type 1 header
+  localparam int CFG_COMMAND     = 1;
+  localparam int CFG_BUS_NUMBERS = 6;
+  localparam int CFG_MEM_WINDOW  = 8;
+  localparam int CFG_PREF_WINDOW = 9;
+  localparam int CFG_PREF_BASE_U = 10;
+  localparam int CFG_PREF_LIM_U  = 11;
+  localparam int CFG_BRIDGE_CTRL = 15;
+  localparam int CFG_VC_CAP      = 64;
+  localparam int CFG_VC0_RES_CTL = 69;
+  localparam int CFG_VC1_RES_CTL = 72;
+
+  localparam logic [31:0] CMD_MEM_ENABLE = 32'h0000_0002;
+  localparam logic [31:0] CMD_BUS_MASTER = 32'h0000_0004;
+  localparam logic [31:0] CTRL_SEC_RESET = 32'h0040_0000;
+
+  // ==========================================================================
+  // TLP transaction
+  // ==========================================================================
+  class gsw_ref_tlp;
+    dword_t     dws[$];
+    dword_t     mask[$];
+    int         src;
+    int         dest;
+    longint     serial;
+    int         ingress_vc;
+    int         egress_vc;
+    bit         optional;
+    bit         broadcast_copy;
+    string      note;
+    gsw_ref_tlp outputs[$];
+
+    function new();
+      src        = NO_PORT;
+      dest       = NO_PORT;
+      serial     = 0;
+      ingress_vc = 0;
+      egress_vc  = 0;
+      optional       = 1'b0;
+      broadcast_copy = 1'b0;
+      note           = "";
+    endfunction
+
+    // Header fields
+    function hdr_dw0_t dw0();
+      return hdr_dw0_t'(dws[0]);
+    endfunction
+
+    function logic [2:0] fmt();
+      return dw0().fmt;
+    endfunction
+
+    function logic [4:0] tlp_type();
+      return dw0().tlp_type;
+    endfunction
+
+    function int hdr_dws();
+      return dw0().fmt[0] ? 4 : 3;
+    endfunction
+
+    function bit has_data();
+      return dw0().fmt[1];
+    endfunction
+
+    function int digest_dws();
+      return dw0().td ? 1 : 0;
+    endfunction
+
+    function int payload_dws();
+      int count;
+      count = dws.size() - hdr_dws() - digest_dws();
+      return (count < 0) ? 0 : count;
+    endfunction
+
+    function int length_dws();
+      int length;
+      length = int'(dw0().length);
+      return (length == 0) ? 1024 : length;
+    endfunction
+
+    function logic [2:0] tc();
+      return dw0().tc;
+    endfunction
+
+    function bit ro();
+      return dw0().ro;
+    endfunction
+
+    function bit ido();
+      return dw0().ido;
+    endfunction
+
+    function bit is_cpl();
+      return type_is_cpl(tlp_type());
+    endfunction
+
+    function bit is_msg();
+      return type_is_msg(tlp_type());
+    endfunction
+
+    function bit is_mem();
+      return tlp_type() == TYPE_MEM || tlp_type() == TYPE_MEM_LK;
+    endfunction
+
+    function bit is_cfg();
+      return tlp_type() == TYPE_CFG0 || tlp_type() == TYPE_CFG1;
+    endfunction
+
+    function bit is_io();
+      return tlp_type() == TYPE_IO;
+    endfunction
+
+    function bit is_atomic();
+      return type_is_atomic(tlp_type());
+    endfunction
+
+    function tlp_class_e klass();
+      return tlp_class(fmt(), tlp_type());
+    endfunction
+
+    function bit is_posted();
+      return klass() == CLASS_P;
+    endfunction
+
+    function logic [63:0] address();
+      if (hdr_dws() == 4) begin
+        return {dws[2], dws[3][31:2], 2'b00};
+      end
+      return {32'h0, dws[2][31:2], 2'b00};
+    endfunction
+
+    function logic [15:0] requester_id();
+      return is_cpl() ? dws[2][31:16] : dws[1][31:16];
+    endfunction
+
+    function logic [15:0] completer_id();
+      return dws[1][31:16];
+    endfunction
+
+    function logic [7:0] tag();
+      return is_cpl() ? dws[2][15:8] : dws[1][15:8];
+    endfunction
+
+    function logic [15:0] order_id();
+      return is_cpl() ? completer_id() : requester_id();
+    endfunction
+
+    function logic [3:0] first_be();
+      return dws[1][3:0];
+    endfunction
+
+    function logic [7:0] target_bus();
+      return dws[2][31:24];
+    endfunction
+
+    function logic [4:0] target_device();
+      return dws[2][23:19];
+    endfunction
+
+    function logic [2:0] target_function();
+      return dws[2][18:16];
+    endfunction
+
+    function int cfg_dw_index();
+      return int'({dws[2][11:8], dws[2][7:2]});
+    endfunction
+
+    function logic [2:0] msg_route();
+      return tlp_type()[2:0];
+    endfunction
+
+    function logic [7:0] msg_code();
+      return dws[1][7:0];
+    endfunction
+
+    function logic [2:0] cpl_status();
+      return dws[1][15:13];
+    endfunction
+
+    function int data_credits();
+      if (!has_data()) begin
+        return 0;
+      end
+      return (length_dws() + 3) / 4;
+    endfunction
+
+    // Copies and comparison
+    function gsw_ref_tlp clone();
+      gsw_ref_tlp copy;
+      copy            = new();
+      copy.dws        = dws;
+      copy.mask       = mask;
+      copy.src        = src;
+      copy.dest       = dest;
+      copy.serial     = serial;
+      copy.ingress_vc = ingress_vc;
+      copy.egress_vc  = egress_vc;
+      copy.optional   = optional;
+      copy.broadcast_copy = broadcast_copy;
+      copy.note       = note;
+      return copy;
+    endfunction
+
+    function void mask_all();
+      mask.delete();
+      foreach (dws[i]) begin
+        mask.push_back(32'hFFFF_FFFF);
+      end
+    endfunction
+
+    function bit agrees_with(gsw_ref_tlp actual);
+      if (actual.dws.size() != dws.size()) begin
+        return 1'b0;
+      end
+      foreach (dws[i]) begin
+        if (((dws[i] ^ actual.dws[i]) & mask[i]) != 32'h0) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    function string kind_name();
+      if (is_cpl()) return has_data() ? "CplD" : "Cpl";
+      if (is_msg()) return has_data() ? "MsgD" : "Msg";
+      if (is_cfg()) return $sformatf("Cfg%0d%s", tlp_type()[0], has_data() ? "Wr" : "Rd");
+      if (is_mem()) return has_data() ? "MWr" : "MRd";
+      if (is_io()) return has_data() ? "IOWr" : "IORd";
+      if (is_atomic()) return "Atomic";
+      return "Other";
+    endfunction
+
+    function string sprint();
+      string text;
+      int    shown;
+      text = $sformatf("%s src=%0d len=%0d tc=%0d hdr=", kind_name(), src,
+                       int'(dw0().length), tc());
+      for (int i = 0; i < hdr_dws() && i < dws.size(); i++) begin
+        text = {text, $sformatf("%08h ", dws[i])};
+      end
+      shown = 0;
+      if (dws.size() > hdr_dws()) begin
+        text = {text, "pay="};
+        for (int i = hdr_dws(); i < dws.size() && shown < 4; i++) begin
+          text = {text, $sformatf("%08h ", dws[i])};
+          shown++;
+        end
+        if (dws.size() - hdr_dws() > 4) begin
+          text = {text, "..."};
+        end
+      end
+      return text;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // TLP builders
+  // ==========================================================================
+  function automatic dword_t make_dw0(logic [2:0] fmt, logic [4:0] tlp_type, logic [2:0] tc,
+                                      bit ro, bit ido, int length);
+    hdr_dw0_t dw0;
+    dw0          = '0;
+    dw0.fmt      = fmt;
+    dw0.tlp_type = tlp_type;
+    dw0.tc       = tc;
+    dw0.ro       = ro;
+    dw0.ido      = ido;
+    dw0.length   = 10'(length);
+    return dword_t'(dw0);
+  endfunction
+
+  function automatic gsw_ref_tlp mem_write(logic [63:0] address, logic [15:0] requester,
+                                       logic [7:0] tag, dword_t payload[$],
+                                       logic [2:0] tc = 0, bit ro = 0, bit ido = 0);
+    gsw_ref_tlp tlp;
+    bit     wide;
+    logic [3:0] last_be;
+    tlp     = new();
+    wide    = address[63:32] != 0;
+    last_be = (payload.size() > 1) ? 4'hF : 4'h0;
+    tlp.dws.push_back(make_dw0(wide ? FMT_4DW_DATA : FMT_3DW_DATA, TYPE_MEM, tc, ro, ido,
+                               payload.size()));
+    tlp.dws.push_back({requester, tag, last_be, 4'hF});
+    if (wide) begin
+      tlp.dws.push_back(address[63:32]);
+    end
+    tlp.dws.push_back({address[31:2], 2'b00});
+    foreach (payload[i]) begin
+      tlp.dws.push_back(payload[i]);
+    end
+    tlp.mask_all();
+    return tlp;
+  endfunction
+
+  function automatic gsw_ref_tlp mem_read(logic [63:0] address, logic [15:0] requester,
+                                      logic [7:0] tag, int length_dw,
+                                      logic [2:0] tc = 0, bit ro = 0, bit ido = 0);
+    gsw_ref_tlp tlp;
+    bit     wide;
+    logic [3:0] last_be;
+    tlp     = new();
+    wide    = address[63:32] != 0;
+    last_be = (length_dw > 1) ? 4'hF : 4'h0;
+    tlp.dws.push_back(make_dw0(wide ? FMT_4DW_NODATA : FMT_3DW_NODATA, TYPE_MEM, tc, ro, ido,
+                               length_dw));
+    tlp.dws.push_back({requester, tag, last_be, 4'hF});
+    if (wide) begin
+      tlp.dws.push_back(address[63:32]);
+    end
+    tlp.dws.push_back({address[31:2], 2'b00});
+    tlp.mask_all();
+    return tlp;
+  endfunction
+
+  function automatic gsw_ref_tlp cfg_request(bit type1, bit write, logic [7:0] bus,
+                                         logic [4:0] device, logic [2:0] function_num,
+                                         int dw_index, logic [3:0] byte_enable,
+                                         dword_t data, logic [15:0] requester,
+                                         logic [7:0] tag, logic [2:0] tc = 0);
+    gsw_ref_tlp tlp;
+    tlp = new();
+    tlp.dws.push_back(make_dw0(write ? FMT_3DW_DATA : FMT_3DW_NODATA,
+                               type1 ? TYPE_CFG1 : TYPE_CFG0, tc, 0, 0, 1));
+    tlp.dws.push_back({requester, tag, 4'h0, byte_enable});
+    tlp.dws.push_back({bus, device, function_num, 4'h0, 4'(dw_index >> 6), 6'(dw_index), 2'b00});
+    if (write) begin
+      tlp.dws.push_back(data);
+    end
+    tlp.mask_all();
+    return tlp;
+  endfunction
+
+  function automatic gsw_ref_tlp completion(logic [15:0] completer, logic [2:0] status,
+                                        logic [15:0] requester, logic [7:0] tag,
+                                        int byte_count, logic [6:0] lower_address,
+                                        dword_t payload[$], logic [2:0] tc = 0,
+                                        bit ro = 0, bit ido = 0);
+    gsw_ref_tlp tlp;
+    tlp = new();
+    tlp.dws.push_back(make_dw0(payload.size() > 0 ? FMT_3DW_DATA : FMT_3DW_NODATA, TYPE_CPL,
+                               tc, ro, ido, payload.size()));
+    tlp.dws.push_back({completer, status, 1'b0, 12'(byte_count)});
+    tlp.dws.push_back({requester, tag, 1'b0, lower_address});
+    foreach (payload[i]) begin
+      tlp.dws.push_back(payload[i]);
+    end
+    tlp.mask_all();
+    return tlp;
+  endfunction
+
+  function automatic gsw_ref_tlp message(logic [2:0] route, logic [7:0] code,
+                                     logic [15:0] requester, logic [7:0] tag,
+                                     dword_t word2 = 0, dword_t word3 = 0,
+                                     logic [2:0] tc = 0);
+    gsw_ref_tlp tlp;
+    tlp = new();
+    tlp.dws.push_back(make_dw0(FMT_4DW_NODATA, {TYPE_MSG_PREFIX, route}, tc, 0, 0, 0));
+    tlp.dws.push_back({requester, tag, code});
+    tlp.dws.push_back(word2);
+    tlp.dws.push_back(word3);
+    tlp.mask_all();
+    return tlp;
+  endfunction
+
+  function automatic gsw_ref_tlp tlp_from_dws(dword_t words[$]);
+    gsw_ref_tlp tlp;
+    tlp     = new();
+    tlp.dws = words;
+    tlp.mask_all();
+    return tlp;
+  endfunction
+
+  // ==========================================================================
+  // Bridge configuration state
+  // ==========================================================================
+  class gsw_bridge;
+    int          port;
+    logic [31:0] regs   [int];
+    logic [31:0] wmask  [int];
+    logic [31:0] known  [int];
+
+    function new(int port_number);
+      port = port_number;
+      reset();
+    endfunction
+
+    function void reset();
+      regs.delete();
+      wmask.delete();
+      known.delete();
+
+      // Type 1 header
+      define_reg(0,               32'h0808_5357, 32'h0000_0000);
+      define_reg(CFG_COMMAND,     32'h0010_0000, 32'h0000_0546);
+      define_reg(2,               32'h0604_0001, 32'h0000_0000);
+      define_reg(3,               32'h0001_0000, 32'h0000_00FF);
+      define_reg(CFG_BUS_NUMBERS, 32'h0000_0000, 32'h00FF_FFFF);
+      define_reg(CFG_MEM_WINDOW,  32'h0000_FFF0, 32'hFFF0_FFF0);
+      define_reg(CFG_PREF_WINDOW, 32'h0001_FFF1, 32'hFFF0_FFF0);
+      define_reg(CFG_PREF_BASE_U, 32'h0000_0000, 32'hFFFF_FFFF);
+      define_reg(CFG_PREF_LIM_U,  32'h0000_0000, 32'hFFFF_FFFF);
+      define_reg(13,              32'h0000_0040, 32'h0000_0000);
+      define_reg(CFG_BRIDGE_CTRL, 32'h0000_0000, 32'h0043_00FF);
+
+      // PCI Express capability: only the header word is fixed, the rest carries link state
+      define_reg(16, (port == 0) ? 32'h0052_8010 : 32'h0162_8010, 32'h0000_0000);
+      for (int index = 17; index <= 28; index++) begin
+        define_reg(index, 32'h0, 32'h0);
+        known[index] = 32'h0;
+      end
+
+      // MSI capability
+      define_reg(32, 32'h0080_0005, 32'h0071_0000);
+      define_reg(33, 32'h0000_0000, 32'hFFFF_FFFC);
+      define_reg(34, 32'h0000_0000, 32'hFFFF_FFFF);
+      define_reg(35, 32'h0000_0000, 32'h0000_FFFF);
+
+      // VC capability; negotiation pending bits follow the link
+      define_reg(CFG_VC_CAP,      32'h0001_0002, 32'h0000_0000);
+      define_reg(CFG_VC_CAP + 1,  32'h0000_0001, 32'h0000_0000);
+      define_reg(CFG_VC_CAP + 4,  32'h0000_0001, 32'h0000_0000);
+      define_reg(CFG_VC0_RES_CTL, 32'h8000_00FF, 32'h0000_00FE);
+      define_reg(CFG_VC_CAP + 6,  32'h0000_0000, 32'h0000_0000);
+      known[CFG_VC_CAP + 6] = ~32'h0002_0000;
+      define_reg(CFG_VC_CAP + 7,  32'h0000_0001, 32'h0000_0000);
+      define_reg(CFG_VC1_RES_CTL, 32'h0100_0000, 32'h8000_00FE);
+      define_reg(CFG_VC_CAP + 9,  32'h0000_0000, 32'h0000_0000);
+      known[CFG_VC_CAP + 9] = ~32'h0002_0000;
+    endfunction
+
+    function void define_reg(int index, logic [31:0] value, logic [31:0] writable);
+      regs[index]  = value;
+      wmask[index] = writable;
+      known[index] = 32'hFFFF_FFFF;
+    endfunction
+
+    // Offsets outside the table read as zero and ignore writes
+    function void write(int index, logic [3:0] byte_enable, logic [31:0] data);
+      logic [31:0] byte_mask;
+      if (!regs.exists(index)) begin
+        return;
+      end
+      byte_mask = {{8{byte_enable[3]}}, {8{byte_enable[2]}}, {8{byte_enable[1]}},
+                   {8{byte_enable[0]}}};
+      regs[index] = (regs[index] & ~(wmask[index] & byte_mask)) |
+                    (data & wmask[index] & byte_mask);
+    endfunction
+
+    function void read(int index, output logic [31:0] value, output logic [31:0] known_bits);
+      if (regs.exists(index)) begin
+        value      = regs[index];
+        known_bits = known[index];
+      end else begin
+        value      = 32'h0;
+        known_bits = 32'hFFFF_FFFF;
+      end
+    endfunction
+
+    function bit vc1_enable();
+      return regs[CFG_VC1_RES_CTL][31];
+    endfunction
+
+    function logic [7:0] vc0_tc_map();
+      return regs[CFG_VC0_RES_CTL][7:0];
+    endfunction
+
+    function logic [7:0] vc1_tc_map();
+      return regs[CFG_VC1_RES_CTL][7:0];
+    endfunction
+
+    // Decoded fields
+    function bit mem_enable();
+      return (regs[CFG_COMMAND] & CMD_MEM_ENABLE) != 0;
+    endfunction
+
+    function bit bus_master();
+      return (regs[CFG_COMMAND] & CMD_BUS_MASTER) != 0;
+    endfunction
+
+    function logic [7:0] primary_bus();
+      return regs[CFG_BUS_NUMBERS][7:0];
+    endfunction
+
+    function logic [7:0] secondary_bus();
+      return regs[CFG_BUS_NUMBERS][15:8];
+    endfunction
+
+    function logic [7:0] subordinate_bus();
+      return regs[CFG_BUS_NUMBERS][23:16];
+    endfunction
+
+    function bit secondary_reset();
+      return (regs[CFG_BRIDGE_CTRL] & CTRL_SEC_RESET) != 0;
+    endfunction
+
+    function bit window_hit(logic [63:0] address);
+      logic [43:0] page;
+      logic [43:0] pref_base;
+      logic [43:0] pref_limit;
+      page = address[63:20];
+      if (address[63:32] == 0 && regs[CFG_MEM_WINDOW][15:4] <= page[11:0] &&
+          page[11:0] <= regs[CFG_MEM_WINDOW][31:20]) begin
+        return 1'b1;
+      end
+      pref_base  = {regs[CFG_PREF_BASE_U], regs[CFG_PREF_WINDOW][15:4]};
+      pref_limit = {regs[CFG_PREF_LIM_U], regs[CFG_PREF_WINDOW][31:20]};
+      return pref_base <= page && page <= pref_limit;
+    endfunction
+
+    function bit covers(logic [63:0] address);
+      return mem_enable() && window_hit(address);
+    endfunction
+
+    function bit bus_in_range(logic [7:0] bus);
+      return secondary_bus() <= bus && bus <= subordinate_bus();
+    endfunction
+
+    function bit tc_mapped(logic [2:0] tc);
+      logic [7:0] vc0_map;
+      logic [7:0] vc1_map;
+      vc0_map = vc0_tc_map();
+      vc1_map = vc1_tc_map();
+      return vc0_map[tc] || (vc1_enable() && vc1_map[tc]);
+    endfunction
+
+    function int tc_vc(logic [2:0] tc);
+      logic [7:0] vc1_map;
+      vc1_map = vc1_tc_map();
+      return (vc1_enable() && vc1_map[tc]) ? 1 : 0;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Routing decision
+  // ==========================================================================
+  typedef enum int {
+    ROUTE_FORWARD,
+    ROUTE_CONVERT,
+    ROUTE_CONFIG,
+    ROUTE_INTERNAL,
+    ROUTE_BROADCAST,
+    ROUTE_UR,
+    ROUTE_DISCARD,
+    ROUTE_MALFORMED
+  } route_kind_e;
+
+  typedef struct {
+    route_kind_e kind;
+    int          dest;
+    int          bridge;
+    string       reason;
+  } route_t;
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  class gsw_ref_model;
+    gsw_bridge bridges[NUM_PORTS];
+    bit        port_active[NUM_PORTS];
+    int        malformed[NUM_PORTS];
+    int        posted_ur_drops[NUM_PORTS];
+    int        cpl_drops[NUM_PORTS];
+    int        down_drops[NUM_PORTS];
+    int        ur_completions;
+    int        config_completions;
+
+    function new();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        bridges[port] = new(port);
+      end
+      reset();
+    endfunction
+
+    function void reset();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        bridges[port].reset();
+        port_active[port]     = 1'b0;
+        malformed[port]       = 0;
+        posted_ur_drops[port] = 0;
+        cpl_drops[port]       = 0;
+        down_drops[port]      = 0;
+      end
+      ur_completions     = 0;
+      config_completions = 0;
+    endfunction
+
+    // Identities
+    function logic [7:0] internal_bus();
+      return bridges[UPSTREAM_PORT].secondary_bus();
+    endfunction
+
+    function logic [15:0] bridge_id(int port);
+      if (port == UPSTREAM_PORT) begin
+        return {bridges[UPSTREAM_PORT].primary_bus(), 8'h00};
+      end
+      return {internal_bus(), 5'(port - 1), 3'd0};
+    endfunction
+
+    function int egress_vc(int port, logic [2:0] tc);
+      return bridges[port].tc_vc(tc);
+    endfunction
+
+    // Directly told configuration, as software would write it
+    function void set_vc(int port, bit enable, logic [7:0] vc1_map);
+      logic [31:0] vc0_word;
+      logic [31:0] vc1_word;
+      vc0_word = {24'h0, ~(enable ? vc1_map : 8'h00)};
+      vc1_word = {enable, 23'h0, vc1_map};
+      bridges[port].write(CFG_VC0_RES_CTL, 4'b0001, vc0_word);
+      bridges[port].write(CFG_VC1_RES_CTL, 4'b1001, vc1_word);
+    endfunction
+
+    function void reset_bridges(int first, int last);
+      for (int port = first; port <= last; port++) begin
+        bridges[port].reset();
+      end
+    endfunction
+
+    function void set_port_active(int port, bit active);
+      port_active[port] = active;
+    endfunction
+
+    // Ingress checks; the egress TC check needs the route
+    function bit is_malformed(int src, gsw_ref_tlp tlp, output string reason);
+      int expected_payload;
+      reason = "";
+      if (tlp.fmt() == FMT_PREFIX) begin
+        reason = "prefix";
+        return 1'b1;
+      end
+      expected_payload = tlp.has_data() ? tlp.length_dws() : 0;
+      if (tlp.payload_dws() != expected_payload) begin
+        reason = "length";
+        return 1'b1;
+      end
+      if (tlp.has_data() && tlp.length_dws() > MAX_PAYLOAD_DW) begin
+        reason = "maximum payload";
+        return 1'b1;
+      end
+      if (!bridges[src].tc_mapped(tlp.tc())) begin
+        reason = "ingress TC";
+        return 1'b1;
+      end
+      if ((tlp.is_cfg() || tlp.is_io()) && tlp.tc() != 0) begin
+        reason = "configuration TC";
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function int first_window(logic [63:0] address, int skip_port);
+      for (int port = 1; port < NUM_PORTS; port++) begin
+        if (port != skip_port && bridges[port].covers(address)) begin
+          return port;
+        end
+      end
+      return NO_PORT;
+    endfunction
+
+    function int first_bus_range(logic [7:0] bus);
+      for (int port = 1; port < NUM_PORTS; port++) begin
+        if (bridges[port].bus_in_range(bus)) begin
+          return port;
+        end
+      end
+      return NO_PORT;
+    endfunction
+
+    function route_t route_memory(int src, logic [63:0] address);
+      route_t result;
+      int     target;
+      result.kind   = ROUTE_UR;
+      result.dest   = NO_PORT;
+      result.bridge = src;
+      result.reason = "";
+      if (src == UPSTREAM_PORT) begin
+        target = first_window(address, NO_PORT);
+        if (target != NO_PORT) begin
+          result.kind = ROUTE_FORWARD;
+          result.dest = target;
+        end else begin
+          result.reason = "no downstream window";
+        end
+        return result;
+      end
+      if (!bridges[src].bus_master()) begin
+        result.reason = "bus master disabled";
+        return result;
+      end
+      target = first_window(address, src);
+      if (target != NO_PORT) begin
+        result.kind = ROUTE_FORWARD;
+        result.dest = target;
+        return result;
+      end
+      if (bridges[src].covers(address) || bridges[UPSTREAM_PORT].window_hit(address)) begin
+        result.reason = "own or upstream window";
+        return result;
+      end
+      result.kind = ROUTE_FORWARD;
+      result.dest = UPSTREAM_PORT;
+      return result;
+    endfunction
+
+    function route_t route_id(int src, logic [7:0] bus);
+      route_t result;
+      int     target;
+      result.kind   = ROUTE_DISCARD;
+      result.dest   = NO_PORT;
+      result.bridge = src;
+      result.reason = "no destination";
+      target = first_bus_range(bus);
+      if (target != NO_PORT) begin
+        result.kind = ROUTE_FORWARD;
+        result.dest = target;
+      end else if (src != UPSTREAM_PORT) begin
+        result.kind = ROUTE_FORWARD;
+        result.dest = UPSTREAM_PORT;
+      end
+      return result;
+    endfunction
+
+    function route_t route_config(int src, gsw_ref_tlp tlp);
+      route_t result;
+      logic [7:0] bus;
+      bit     on_internal;
+      result.kind   = ROUTE_UR;
+      result.dest   = NO_PORT;
+      result.bridge = src;
+      result.reason = "";
+      if (src != UPSTREAM_PORT) begin
+        result.reason = "configuration from below";
+        return result;
+      end
+      bus = tlp.target_bus();
+      on_internal = bus == internal_bus() &&
+                    bridges[UPSTREAM_PORT].primary_bus() != bridges[UPSTREAM_PORT].secondary_bus();
+      if (tlp.tlp_type() == TYPE_CFG0 && !on_internal) begin
+        if (tlp.target_function() != 0) begin
+          result.reason = "absent function";
+          return result;
+        end
+        result.kind   = ROUTE_CONFIG;
+        result.bridge = UPSTREAM_PORT;
+        return result;
+      end
+      if (on_internal || tlp.tlp_type() == TYPE_CFG0) begin
+        if (on_internal && int'(tlp.target_device()) < NUM_DS_PORTS &&
+            tlp.target_function() == 0) begin
+          result.kind   = ROUTE_CONFIG;
+          result.bridge = int'(tlp.target_device()) + 1;
+        end else begin
+          result.reason = "absent device or function";
+        end
+        return result;
+      end
+      for (int port = 1; port < NUM_PORTS; port++) begin
+        if (bus == bridges[port].secondary_bus()) begin
+          result.kind = ROUTE_CONVERT;
+          result.dest = port;
+          return result;
+        end
+      end
+      for (int port = 1; port < NUM_PORTS; port++) begin
+        if (bus > bridges[port].secondary_bus() && bus <= bridges[port].subordinate_bus()) begin
+          result.kind = ROUTE_FORWARD;
+          result.dest = port;
+          return result;
+        end
+      end
+      result.reason = "bus not below";
+      return result;
+    endfunction
+
+    function bit is_internal_message(gsw_ref_tlp tlp);
+      logic [7:0] code;
+      code = tlp.msg_code();
+      return (code >= 8'h20 && code <= 8'h27) || code == 8'h30 || code == 8'h31 ||
+             code == 8'h33;
+    endfunction
+
+    function route_t route_message(int src, gsw_ref_tlp tlp);
+      route_t result;
+      result.kind   = ROUTE_INTERNAL;
+      result.dest   = NO_PORT;
+      result.bridge = src;
+      result.reason = "";
+      unique case (tlp.msg_route())
+        MSG_ROUTE_RC, MSG_ROUTE_GATHER: begin
+          if (is_internal_message(tlp)) begin
+            result.kind = ROUTE_INTERNAL;
+          end else if (src != UPSTREAM_PORT) begin
+            result.kind = ROUTE_FORWARD;
+            result.dest = UPSTREAM_PORT;
+          end else begin
+            result.kind   = ROUTE_UR;
+            result.reason = "upstream-bound message from port 0";
+          end
+        end
+        MSG_ROUTE_BCAST: begin
+          if (src == UPSTREAM_PORT) begin
+            result.kind = ROUTE_BROADCAST;
+          end else begin
+            result.kind   = ROUTE_UR;
+            result.reason = "broadcast from below";
+          end
+        end
+        MSG_ROUTE_ADDR: result = route_memory(src, tlp.address());
+        MSG_ROUTE_ID:   result = route_id(src, tlp.target_bus());
+        default:        result.kind = ROUTE_INTERNAL;
+      endcase
+      return result;
+    endfunction
+
+    function route_t route(int src, gsw_ref_tlp tlp);
+      route_t result;
+      if (tlp.is_cfg()) begin
+        result = route_config(src, tlp);
+      end else if (tlp.is_io() || tlp.is_atomic()) begin
+        result.kind   = ROUTE_UR;
+        result.dest   = NO_PORT;
+        result.bridge = src;
+        result.reason = "I/O or AtomicOp";
+      end else if (tlp.is_cpl()) begin
+        result = route_id(src, tlp.target_bus());
+      end else if (tlp.is_msg()) begin
+        result = route_message(src, tlp);
+      end else begin
+        result = route_memory(src, tlp.address());
+      end
+
+      // Hairpin is never allowed
+      if ((result.kind == ROUTE_FORWARD || result.kind == ROUTE_CONVERT) && result.dest == src) begin
+        result.kind   = tlp.is_cpl() ? ROUTE_DISCARD : ROUTE_UR;
+        result.dest   = NO_PORT;
+        result.reason = "back out of its own port";
+      end
+
+      // Egress TC mapping
+      if ((result.kind == ROUTE_FORWARD || result.kind == ROUTE_CONVERT) &&
+          !bridges[result.dest].tc_mapped(tlp.tc())) begin
+        result.kind   = ROUTE_MALFORMED;
+        result.reason = "egress TC";
+      end
+      return result;
+    endfunction
+
+    // Switch completions
+    function gsw_ref_tlp ur_completion(int src, gsw_ref_tlp request);
+      gsw_ref_tlp cpl;
+      dword_t     none[$];
+      int         byte_count;
+      logic [6:0] lower_address;
+      none.delete();
+      byte_count    = 4;
+      lower_address = 7'h0;
+      if (request.is_mem()) begin
+        read_extent(request, byte_count, lower_address);
+      end else if (request.is_atomic()) begin
+        byte_count = request.payload_dws() * 4;
+        if (request.tlp_type() == TYPE_CAS) begin
+          byte_count = byte_count / 2;
+        end
+      end
+      ur_completions++;
+      cpl = completion(bridge_id(src), CPL_UR, request.requester_id(), request.tag(), byte_count,
+                       lower_address, none, request.tc(), request.ro(), request.ido());
+      if (request.tlp_type() == TYPE_MEM_LK) begin
+        cpl.dws[0][28:24] = TYPE_CPL_LK;
+      end
+      cpl.dws[0][23]    = request.dws[0][23];
+      cpl.dws[0][19]    = request.dws[0][19];
+      cpl.dws[0][12]    = request.dws[0][12];
+      return cpl;
+    endfunction
+
+    // Byte count and lower address of a whole memory read
+    function void read_extent(gsw_ref_tlp request, output int byte_count,
+                              output logic [6:0] lower_address);
+      logic [3:0] first_be;
+      logic [3:0] last_be;
+      int         first_skip;
+      int         last_skip;
+      first_be = request.dws[1][3:0];
+      last_be  = request.dws[1][7:4];
+      first_skip = 0;
+      if (first_be != 0) begin
+        while (!first_be[first_skip]) first_skip++;
+      end
+      if (request.length_dws() == 1) begin
+        if (first_be == 0) begin
+          byte_count = 1;
+        end else begin
+          last_skip = 0;
+          while (!first_be[3 - last_skip]) last_skip++;
+          byte_count = 4 - first_skip - last_skip;
+        end
+      end else begin
+        last_skip = 0;
+        if (last_be != 0) begin
+          while (!last_be[3 - last_skip]) last_skip++;
+        end
+        byte_count = request.length_dws() * 4 - first_skip - last_skip;
+      end
+      if (byte_count >= 4096) begin
+        byte_count = 0;
+      end
+      lower_address = {request.address()[6:2], 2'(first_skip)};
+    endfunction
+
+    // Configuration data travels in wire byte order
+    function logic [31:0] byte_swap(logic [31:0] value);
+      return {value[7:0], value[15:8], value[23:16], value[31:24]};
+    endfunction
+
+    function bit bridge_held(int bridge);
+      return bridge != UPSTREAM_PORT && bridges[UPSTREAM_PORT].secondary_reset();
+    endfunction
+
+    function gsw_ref_tlp config_access(int bridge, gsw_ref_tlp request);
+      gsw_ref_tlp cpl;
+      dword_t     payload[$];
+      logic [31:0] value;
+      logic [31:0] known_bits;
+      logic [31:0] byte_mask;
+      logic [3:0]  byte_enable;
+      logic [15:0] completer;
+      bit          bus_write;
+      payload.delete();
+      config_completions++;
+      byte_enable = request.first_be();
+      completer   = bridge_id(bridge);
+      bus_write   = request.has_data() && request.cfg_dw_index() == CFG_BUS_NUMBERS;
+      if (request.has_data()) begin
+        if (!bridge_held(bridge)) begin
+          bridges[bridge].write(request.cfg_dw_index(), byte_enable, byte_swap(request.dws[3]));
+        end
+        if (bridge == UPSTREAM_PORT && bridges[UPSTREAM_PORT].secondary_reset()) begin
+          reset_bridges(1, NUM_PORTS - 1);
+        end
+        if (bridge != UPSTREAM_PORT && bridges[bridge].secondary_reset()) begin
+          port_active[bridge] = 1'b0;
+        end
+        cpl = completion(completer, CPL_SC, request.requester_id(), request.tag(), 4, 7'h0,
+                         payload, request.tc(), request.ro(), request.ido());
+      end else begin
+        bridges[bridge].read(request.cfg_dw_index(), value, known_bits);
+        payload.push_back(byte_swap(value));
+        cpl = completion(completer, CPL_SC, request.requester_id(), request.tag(), 4, 7'h0,
+                         payload, request.tc(), request.ro(), request.ido());
+        byte_mask = {{8{byte_enable[0]}}, {8{byte_enable[1]}}, {8{byte_enable[2]}},
+                     {8{byte_enable[3]}}};
+        cpl.mask[3] = byte_swap(known_bits) & byte_mask;
+      end
+      cpl.dws[0][23] = request.dws[0][23];
+      cpl.dws[0][19] = request.dws[0][19];
+      cpl.dws[0][12] = request.dws[0][12];
+
+      // A write of the bus numbers may change the completer ID it is answered with
+      if (bus_write && bridge == UPSTREAM_PORT) begin
+        cpl.mask[1] = 32'h0000_FFFF;
+      end
+      return cpl;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Scoreboard of the egress ports
+  // ==========================================================================
+  class gsw_scoreboard;
+    gsw_ref_tlp pending[NUM_PORTS][$];
+    int     delivered[NUM_PORTS];
+    int     errors;
+    int     max_reports;
+    int     reports;
+    bit     check_order;
+    bit     verbose;
+
+    function new();
+      max_reports = 40;
+      verbose     = 1'b0;
+      reset();
+    endfunction
+
+    function void reset();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        pending[port].delete();
+        delivered[port] = 0;
+      end
+      errors      = 0;
+      reports     = 0;
+      check_order = 1'b1;
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (reports < max_reports) begin
+        $error("[SB] %s", text);
+        reports++;
+      end
+    endfunction
+
+    function void add(int port, gsw_ref_tlp expected);
+      expected.dest = port;
+      pending[port].push_back(expected);
+    endfunction
+
+    function int outstanding(int port);
+      int count;
+      count = 0;
+      for (int i = 0; i < pending[port].size(); i++) begin
+        if (!pending[port][i].optional) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    function int total_outstanding();
+      int count;
+      count = 0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        count += outstanding(port);
+      end
+      return count;
+    endfunction
+
+    // Make everything still owed at a port optional
+    function void release_port(int port);
+      for (int i = 0; i < pending[port].size(); i++) begin
+        pending[port][i].optional = 1'b1;
+      end
+    endfunction
+
+    function bit may_pass(gsw_ref_tlp later, gsw_ref_tlp earlier);
+      if (later.is_posted()) begin
+        return 1'b0;
+      end
+      if (later.is_cpl() && later.ro()) begin
+        return 1'b1;
+      end
+      return later.ido() && earlier.requester_id() != later.order_id();
+    endfunction
+
+    // Where an unexpected TLP departs from an owed one with the same header
+    function string closest_difference(int port, gsw_ref_tlp actual);
+      for (int i = 0; i < pending[port].size(); i++) begin
+        gsw_ref_tlp owed;
+        bit         same_header;
+        owed        = pending[port][i];
+        same_header = owed.dws.size() >= actual.hdr_dws() && actual.dws.size() >= owed.hdr_dws();
+        for (int word = 0; same_header && word < actual.hdr_dws(); word++) begin
+          same_header = ((owed.dws[word] ^ actual.dws[word]) & owed.mask[word]) == 0;
+        end
+        if (same_header) begin
+          if (owed.dws.size() != actual.dws.size()) begin
+            return $sformatf(" (owed serial %0d has %0d DWs, seen %0d)", owed.serial,
+                             owed.dws.size(), actual.dws.size());
+          end
+          for (int word = 0; word < actual.dws.size(); word++) begin
+            if (((owed.dws[word] ^ actual.dws[word]) & owed.mask[word]) != 0) begin
+              return $sformatf(" (owed serial %0d: DW %0d is %08h, expected %08h)", owed.serial,
+                               word, actual.dws[word], owed.dws[word]);
+            end
+          end
+        end
+      end
+      return " (no owed TLP has this header)";
+    endfunction
+
+    function void observe(int port, gsw_ref_tlp actual);
+      int     found;
+      gsw_ref_tlp match;
+      found = -1;
+      for (int i = 0; i < pending[port].size(); i++) begin
+        if (pending[port][i].agrees_with(actual)) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) begin
+        error($sformatf("port %0d: unexpected %s%s", port, actual.sprint(),
+                        closest_difference(port, actual)));
+        return;
+      end
+      match = pending[port][found];
+
+      // Ordering against earlier posted requests of the same source and VCs
+      if (check_order && match.src != SRC_INTERNAL) begin
+        for (int i = 0; i < found; i++) begin
+          gsw_ref_tlp earlier;
+          earlier = pending[port][i];
+          if (earlier.src == match.src && earlier.is_posted() &&
+              earlier.ingress_vc == match.ingress_vc && earlier.egress_vc == match.egress_vc &&
+              earlier.serial < match.serial && !earlier.optional && !earlier.broadcast_copy &&
+              !may_pass(match, earlier)) begin
+            error($sformatf("port %0d: %s (serial %0d) passed posted %s (serial %0d)", port,
+                            match.sprint(), match.serial, earlier.sprint(), earlier.serial));
+            break;
+          end
+        end
+      end
+      if (verbose) begin
+        $display("[SB] port %0d delivered %s (serial %0d)", port, match.sprint(), match.serial);
+      end
+      pending[port].delete(found);
+      delivered[port]++;
+    endfunction
+
+    function void final_check();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int i = 0; i < pending[port].size(); i++) begin
+          if (!pending[port][i].optional) begin
+            error($sformatf("port %0d: never delivered %s (serial %0d%s%s)", port,
+                            pending[port][i].sprint(), pending[port][i].serial,
+                            pending[port][i].note == "" ? "" : ", ", pending[port][i].note));
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Lane stream to TLP extraction
+  // ==========================================================================
+  class gsw_tlp_parser;
+    bit        busy;
+    dword_t    words[$];
+    logic [31:0] crc;
+
+    // Results of the beat just taken
+    bit        done;
+    bit        started;
+    bit        good;
+    bit        nullified;
+    bit        bad_crc;
+    seq_num_t  seq;
+    dword_t    tlp_words[$];
+
+    function new();
+      busy = 1'b0;
+    endfunction
+
+    function void clear();
+      busy = 1'b0;
+      words.delete();
+    endfunction
+
+    function void take(phy_beat_t beat);
+      int first_lane;
+      int last_lane;
+      done    = 1'b0;
+      started = 1'b0;
+      if (!beat.valid) begin
+        return;
+      end
+      if (beat.tlp_start) begin
+        busy    = 1'b1;
+        started = 1'b1;
+        words.delete();
+        crc     = LCRC_SEED;
+        seq     = beat.data[0][SEQ_W-1:0];
+      end
+      if (!busy) begin
+        return;
+      end
+      first_lane = 0;
+      last_lane  = beat.tlp_end ? int'(beat.end_lane) : LANES - 1;
+      for (int lane = first_lane; lane <= last_lane; lane++) begin
+        if (beat.tlp_end && lane == last_lane) begin
+          nullified = beat.nullify;
+          good      = beat.nullify ? (beat.data[lane] == crc) : (beat.data[lane] == ~crc);
+          bad_crc   = !good;
+        end else begin
+          crc = lcrc_step(crc, beat.data[lane]);
+          words.push_back(beat.data[lane]);
+        end
+      end
+      if (beat.tlp_end) begin
+        busy = 1'b0;
+        done = 1'b1;
+        tlp_words.delete();
+        for (int i = 1; i < words.size(); i++) begin
+          tlp_words.push_back(words[i]);
+        end
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Environment: link checkers, model, scoreboard and figures
+  // ==========================================================================
+  class gsw_env;
+    gsw_ref_model  model;
+    gsw_scoreboard sb;
+    gsw_tlp_parser rx_parser[NUM_PORTS];
+    gsw_tlp_parser tx_parser[NUM_PORTS];
+    seq_num_t      rx_next[NUM_PORTS];
+    seq_num_t      tx_next[NUM_PORTS];
+    bit            link_was_up[NUM_PORTS];
+    longint        serial;
+    longint        cycle;
+    gsw_ref_tlp    current;
+    int            errors;
+    int            reports;
+    bit            verbose;
+
+    // Partner credits as advertised on the receive stream
+    bit            fc_init[NUM_PORTS][NUM_VCS][NUM_CLASSES];
+    bit            hdr_infinite[NUM_PORTS][NUM_VCS][NUM_CLASSES];
+    bit            data_infinite[NUM_PORTS][NUM_VCS][NUM_CLASSES];
+    logic [7:0]    hdr_limit[NUM_PORTS][NUM_VCS][NUM_CLASSES];
+    logic [11:0]   data_limit[NUM_PORTS][NUM_VCS][NUM_CLASSES];
+    logic [7:0]    hdr_consumed[NUM_PORTS][NUM_VCS][NUM_CLASSES];
+    logic [11:0]   data_consumed[NUM_PORTS][NUM_VCS][NUM_CLASSES];
+    int            tx_vc[NUM_PORTS];
+    tlp_class_e    tx_class[NUM_PORTS];
+    int            tx_data_credits[NUM_PORTS];
+    bit            tx_new[NUM_PORTS];
+    bit            switch_sent_init2[NUM_PORTS];
+    bit            link_disable_seen[NUM_PORTS];
+    bit            partner_sent_init2[NUM_PORTS];
+
+    // Accepted and delivered TLPs for the tests
+    gsw_ref_tlp        ingress_log[NUM_PORTS][$];
+    gsw_ref_tlp        egress_log[NUM_PORTS][$];
+    bit            keep_egress;
+
+    // Beat figures
+    bit            measuring;
+    longint        offered_beats[NUM_PORTS];
+    longint        tlp_beats[NUM_PORTS];
+    longint        tlp_dws_sent[NUM_PORTS];
+    longint        tlps_sent[NUM_PORTS];
+    longint        tlps_received[NUM_PORTS];
+    longint        first_rx_cycle[NUM_PORTS];
+    longint        first_tx_cycle[NUM_PORTS];
+    bit            tx_in_tlp[NUM_PORTS];
+    longint        tx_tlp_beats[NUM_PORTS];
+
+    function new();
+      model = new();
+      sb    = new();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        rx_parser[port] = new();
+        tx_parser[port] = new();
+      end
+      verbose     = 1'b0;
+      keep_egress = 1'b1;
+      reset();
+    endfunction
+
+    function void reset();
+      model.reset();
+      sb.reset();
+      serial  = 0;
+      errors  = 0;
+      reports = 0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        ingress_log[port].delete();
+        egress_log[port].delete();
+        link_down(port);
+      end
+      clear_figures();
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (reports < 40) begin
+        $error("[ENV] %s", text);
+        reports++;
+      end
+    endfunction
+
+    function int total_errors();
+      return errors + sb.errors;
+    endfunction
+
+    function void clear_figures();
+      measuring = 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        offered_beats[port]  = 0;
+        tlp_beats[port]      = 0;
+        tlp_dws_sent[port]   = 0;
+        tlps_sent[port]      = 0;
+        tlps_received[port]  = 0;
+        first_rx_cycle[port] = -1;
+        first_tx_cycle[port] = -1;
+        tx_tlp_beats[port]   = 0;
+      end
+    endfunction
+
+    // Everything owed at a port that went down may have been sent or flushed, and a
+    // flushed request may come back to its source as an Unsupported Request.
+    function void port_went_down(int port);
+      gsw_ref_tlp cpl;
+      for (int i = 0; i < sb.pending[port].size(); i++) begin
+        gsw_ref_tlp owed;
+        owed = sb.pending[port][i];
+        if (!owed.optional && owed.src != SRC_INTERNAL && !owed.is_posted() && !owed.is_cpl()) begin
+          cpl = model.ur_completion(owed.src, owed);
+          expect_switch_tlp(owed.src, cpl, 1'b1);
+        end
+      end
+      sb.release_port(port);
+      model.port_active[port] = 1'b0;
+      if (port == UPSTREAM_PORT) begin
+        model.reset_bridges(0, NUM_PORTS - 1);
+      end
+    endfunction
+
+    function void link_down(int port);
+      rx_parser[port].clear();
+      tx_parser[port].clear();
+      switch_sent_init2[port]  = 1'b0;
+      partner_sent_init2[port] = 1'b0;
+      rx_next[port]            = '0;
+      tx_next[port]            = '0;
+      tx_in_tlp[port]          = 1'b0;
+      tx_tlp_beats[port]       = 0;
+      tx_new[port]             = 1'b0;
+      link_was_up[port]        = 1'b0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          fc_init[port][vc][cls]       = 1'b0;
+          hdr_consumed[port][vc][cls]  = '0;
+          data_consumed[port][vc][cls] = '0;
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Prediction of one accepted ingress TLP
+    // ------------------------------------------------------------------------
+    function void predict(int src, gsw_ref_tlp tlp);
+      route_t route;
+      string  reason;
+      gsw_ref_tlp expected;
+
+      current        = tlp;
+      tlp.src        = src;
+      tlp.serial     = serial++;
+      tlp.ingress_vc = model.bridges[src].tc_vc(tlp.tc());
+
+      if (model.is_malformed(src, tlp, reason)) begin
+        model.malformed[src]++;
+        if (verbose) $display("[MODEL] port %0d malformed (%s): %s", src, reason, tlp.sprint());
+        return;
+      end
+
+      route = model.route(src, tlp);
+      if (verbose) begin
+        $display("[MODEL] port %0d %s -> %s dest %0d %s", src, tlp.sprint(), route.kind.name(),
+                 route.dest, route.reason);
+      end
+
+      unique case (route.kind)
+        ROUTE_FORWARD, ROUTE_CONVERT: begin
+          expected = tlp.clone();
+          if (route.kind == ROUTE_CONVERT) begin
+            expected.dws[0][28:24] = TYPE_CFG0;
+          end
+          expected.egress_vc = model.egress_vc(route.dest, tlp.tc());
+          if (!model.port_active[route.dest]) begin
+            expected.optional = 1'b1;
+            expected.note     = "egress not active";
+            model.down_drops[route.dest]++;
+            if (!tlp.is_posted() && !tlp.is_cpl()) begin
+              expect_switch_tlp(src, model.ur_completion(src, tlp), 1'b1);
+            end
+          end
+          owe(route.dest, expected);
+        end
+        ROUTE_CONFIG: begin
+          expect_switch_tlp(src, model.config_access(route.bridge, tlp), 1'b0);
+        end
+        ROUTE_UR: begin
+          if (tlp.is_posted()) begin
+            if (!tlp.is_msg()) begin
+              model.posted_ur_drops[src]++;
+            end
+          end else begin
+            expect_switch_tlp(src, model.ur_completion(src, tlp), 1'b0);
+          end
+        end
+        ROUTE_BROADCAST: begin
+          if (!tlp.has_data()) begin
+            for (int port = 1; port < NUM_PORTS; port++) begin
+              if (model.port_active[port]) begin
+                // Copies keep the order of earlier posted requests from port 0 but may be
+                // passed by later ones, so they carry port 0 as source and a one-way flag.
+                expected                = tlp.clone();
+                expected.egress_vc      = model.egress_vc(port, tlp.tc());
+                expected.broadcast_copy = 1'b1;
+                owe(port, expected);
+              end
+            end
+          end
+        end
+        ROUTE_DISCARD: begin
+          model.cpl_drops[src]++;
+        end
+        ROUTE_MALFORMED: begin
+          model.malformed[src]++;
+        end
+        default: begin
+        end
+      endcase
+    endfunction
+
+    // Everything predicted for the TLP being handled is also listed on it
+    function void owe(int port, gsw_ref_tlp expected);
+      sb.add(port, expected);
+      if (current != null) begin
+        current.outputs.push_back(expected);
+      end
+    endfunction
+
+    function void expect_switch_tlp(int port, gsw_ref_tlp cpl, bit optional);
+      cpl.src       = SRC_INTERNAL;
+      cpl.serial    = serial++;
+      cpl.egress_vc = 0;
+      cpl.optional  = optional;
+      if (!model.port_active[port]) begin
+        cpl.optional = 1'b1;
+      end
+      owe(port, cpl);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Receive stream of port p (partner to switch)
+    // ------------------------------------------------------------------------
+    function void rx_beat(int port, phy_beat_t beat, bit link_up);
+      gsw_ref_tlp tlp;
+      if (!link_up) begin
+        if (link_was_up[port]) begin
+          port_went_down(port);
+          link_down(port);
+        end
+        return;
+      end
+      link_was_up[port] = 1'b1;
+      if (!beat.valid) begin
+        return;
+      end
+      if (beat.tlp_start) begin
+        partner_sent_init2[port] = 1'b1;
+        note_link_state(port);
+      end
+
+      // Partner credit advertisements
+      for (int slot = 0; slot < DLLP_SLOTS; slot++) begin
+        if (beat.dllp_valid[slot]) begin
+          partner_dllp(port, beat.data[2*slot], beat.data[2*slot+1]);
+        end
+      end
+
+      rx_parser[port].take(beat);
+      if (rx_parser[port].started && measuring && first_rx_cycle[port] < 0) begin
+        first_rx_cycle[port] = cycle;
+      end
+      if (!rx_parser[port].done || !rx_parser[port].good || rx_parser[port].nullified) begin
+        return;
+      end
+      if (rx_parser[port].seq != rx_next[port]) begin
+        return;
+      end
+      rx_next[port]++;
+      if (rx_parser[port].tlp_words.size() < 3) begin
+        error($sformatf("port %0d: partner TLP of %0d DWs", port,
+                        rx_parser[port].tlp_words.size()));
+        return;
+      end
+      tlp = tlp_from_dws(rx_parser[port].tlp_words);
+      if (measuring) begin
+        tlps_received[port]++;
+      end
+      ingress_log[port].push_back(tlp);
+      predict(port, tlp);
+      current = null;
+    endfunction
+
+    function void partner_dllp(int port, dword_t body, dword_t crc_word);
+      dllp_t dllp;
+      int    vc;
+      int    cls;
+      if (crc_word[15:0] != dllp_crc(body)) begin
+        return;
+      end
+      dllp = dllp_decode(body);
+      if (dllp.kind != DLLP_KIND_INITFC1 && dllp.kind != DLLP_KIND_INITFC2 &&
+          dllp.kind != DLLP_KIND_UPDATEFC) begin
+        return;
+      end
+      vc  = int'(dllp.vc);
+      cls = int'(dllp.cls);
+      if (vc >= NUM_VCS || cls >= NUM_CLASSES) begin
+        return;
+      end
+      if (dllp.kind == DLLP_KIND_INITFC2) begin
+        partner_sent_init2[port] = 1'b1;
+        note_link_state(port);
+      end
+      if (dllp.kind == DLLP_KIND_UPDATEFC) begin
+        if (fc_init[port][vc][cls]) begin
+          if (!hdr_infinite[port][vc][cls]) hdr_limit[port][vc][cls] = dllp.hdr_fc;
+          if (!data_infinite[port][vc][cls]) data_limit[port][vc][cls] = dllp.data_fc;
+        end
+        return;
+      end
+      if (!fc_init[port][vc][cls]) begin
+        fc_init[port][vc][cls]       = 1'b1;
+        hdr_infinite[port][vc][cls]  = dllp.hdr_fc == 0;
+        data_infinite[port][vc][cls] = dllp.data_fc == 0;
+        hdr_limit[port][vc][cls]     = dllp.hdr_fc;
+        data_limit[port][vc][cls]    = dllp.data_fc;
+      end
+    endfunction
+
+    function void note_link_state(int port);
+      if (switch_sent_init2[port] && partner_sent_init2[port]) begin
+        model.port_active[port] = 1'b1;
+      end
+    endfunction
+
+    function bit credits_cover(int port, int vc, int cls, int data_needed);
+      logic [7:0]  hdr_room;
+      logic [11:0] data_room;
+      if (!fc_init[port][vc][cls]) begin
+        return 1'b0;
+      end
+      hdr_room  = hdr_limit[port][vc][cls] - (hdr_consumed[port][vc][cls] + 8'd1);
+      data_room = data_limit[port][vc][cls] - (data_consumed[port][vc][cls] + 12'(data_needed));
+      if (!hdr_infinite[port][vc][cls] && hdr_room > 8'd128) begin
+        return 1'b0;
+      end
+      if (!data_infinite[port][vc][cls] && data_needed > 0 && data_room > 12'd2048) begin
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Transmit stream of port p (switch to partner)
+    // ------------------------------------------------------------------------
+    function void tx_beat(int port, phy_beat_t beat, bit ready, bit link_up);
+      gsw_ref_tlp tlp;
+      gsw_ref_tlp header_only;
+      seq_num_t distance;
+
+      if (!link_up) begin
+        return;
+      end
+      if (measuring && ready) begin
+        offered_beats[port]++;
+      end
+      if (!(beat.valid && ready)) begin
+        return;
+      end
+      for (int slot = 0; slot < DLLP_SLOTS; slot++) begin
+        if (beat.dllp_valid[slot] && beat.data[2*slot][31:24] == DLLP_INITFC2_P) begin
+          switch_sent_init2[port] = 1'b1;
+          note_link_state(port);
+        end
+      end
+
+      // Beats count as carrying TLP bytes once their TLP has ended good
+      if (measuring && (beat.tlp_start || tx_in_tlp[port])) begin
+        tx_tlp_beats[port]++;
+        if (first_tx_cycle[port] < 0 && beat.tlp_start) begin
+          first_tx_cycle[port] = cycle;
+        end
+      end
+      if (beat.tlp_start) begin
+        tx_in_tlp[port] = 1'b1;
+      end
+      if (beat.tlp_end) begin
+        tx_in_tlp[port] = 1'b0;
+      end
+
+      tx_parser[port].take(beat);
+
+      // Credit gate check on the first beat of a new TLP
+      if (tx_parser[port].started) begin
+        tx_new[port] = tx_parser[port].seq == tx_next[port];
+        if (tx_new[port] && beat.data[1] != 32'h0) begin
+          header_only     = new();
+          header_only.dws.push_back(beat.data[1]);
+          tx_class[port]        = header_only.klass();
+          tx_vc[port]           = model.egress_vc(port, header_only.tc());
+          tx_data_credits[port] = header_only.has_data() ?
+                                  (header_only.length_dws() + 3) / 4 : 0;
+          if (!credits_cover(port, tx_vc[port], int'(tx_class[port]), tx_data_credits[port])) begin
+            error($sformatf("port %0d: TLP seq %0d sent beyond the partner's credit limit (VC%0d %s)",
+                            port, tx_parser[port].seq, tx_vc[port], tx_class[port].name()));
+          end
+          hdr_consumed[port][tx_vc[port]][tx_class[port]] += 8'd1;
+          data_consumed[port][tx_vc[port]][tx_class[port]] += 12'(tx_data_credits[port]);
+        end
+      end
+
+      if (!tx_parser[port].done) begin
+        return;
+      end
+      if (tx_parser[port].good && !tx_parser[port].nullified) begin
+        tlp_beats[port] += tx_tlp_beats[port];
+      end
+      tx_tlp_beats[port] = 0;
+      if (tx_parser[port].nullified) begin
+        if (tx_new[port]) begin
+          hdr_consumed[port][tx_vc[port]][tx_class[port]] -= 8'd1;
+          data_consumed[port][tx_vc[port]][tx_class[port]] -= 12'(tx_data_credits[port]);
+        end
+        tx_new[port] = 1'b0;
+        if (!tx_parser[port].good) begin
+          error($sformatf("port %0d: nullified TLP seq %0d without the inverted LCRC", port,
+                          tx_parser[port].seq));
+        end
+        return;
+      end
+      if (!tx_parser[port].good) begin
+        error($sformatf("port %0d: switch sent TLP seq %0d with a bad LCRC", port,
+                        tx_parser[port].seq));
+        return;
+      end
+      distance = tx_next[port] - tx_parser[port].seq;
+      if (tx_parser[port].seq != tx_next[port]) begin
+        if (distance == 0 || distance > 12'd2048) begin
+          error($sformatf("port %0d: TLP seq %0d sent while %0d was expected", port,
+                          tx_parser[port].seq, tx_next[port]));
+        end
+        return;
+      end
+      tx_next[port]++;
+      tx_new[port] = 1'b0;
+      tlp = tlp_from_dws(tx_parser[port].tlp_words);
+      if (measuring) begin
+        tlps_sent[port]++;
+        tlp_dws_sent[port] += longint'(tlp.dws.size());
+      end
+      if (keep_egress) begin
+        egress_log[port].push_back(tlp);
+      end
+      sb.observe(port, tlp);
+    endfunction
+  endclass
+
+  // Single environment shared by the bound monitor and the tests
+  gsw_env env_handle;
+
+  function automatic gsw_env get_env();
+    if (env_handle == null) begin
+      env_handle = new();
+    end
+    return env_handle;
+  endfunction
+
+endpackage
