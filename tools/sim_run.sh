@@ -3,7 +3,7 @@
 # sim_run.sh : compile and run one test in the simulator
 # ============================================================================
 # usage: sim_run.sh FILELIST TOP SEED INIT [PLUSARGS...]
-#   INIT is x (four-state start) or random (random start state of the DUT)
+#   INIT is x (four-state start) or random (random start state of gsw_top)
 set -euo pipefail
 
 filelist=$1
@@ -13,8 +13,10 @@ init=$4
 shift 4
 
 options=(sim -F "$filelist" --top "$top" --seed "$seed")
+# A random start applies to the switch itself; the testbench then starts it
+# with a reset pulse instead of holding reset from time zero
 if [[ $init == random ]]; then
-  options+=(--two-state="random:$seed" --two-state-scope "$top.u_dut")
+  options+=(+define+GSW_RANDOM_INIT --two-state="random:$seed" --two-state-module gsw_top)
 fi
 
 exec poppy "${options[@]}" "$@"
