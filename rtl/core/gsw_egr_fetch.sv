@@ -162,8 +162,14 @@ module gsw_egr_fetch
   cell_cnt_t  ch_cell_q;
   logic       ch_grp_valid_q;
   logic [GROUP_CELLS-1:0][CELL_ADDR_W-1:0] ch_grp_q;
+  logic       ch_next_valid_q;
+  logic [GROUP_CELLS-1:0][CELL_ADDR_W-1:0] ch_next_q;
+  logic       ch_cross;
   logic       link_req_q;
   cell_addr_t link_addr_q;
+  cell_cnt_t  link_base_q;
+  logic       link_has_next;
+  logic       link_issue;
   logic [BUF_RD_LATENCY-1:0] link_pipe_q;
   logic       link_granted;
   logic       link_rsp;
@@ -172,7 +178,7 @@ module gsw_egr_fetch
   logic       ch_link_ready;
   logic       ch_push;
   logic       ch_done;
-  cell_cnt_t  ch_group_end;
+  logic [CELL_CNT_W:0] link_group_end;
   logic       addr_full;
   logic       addr_empty;
   addr_ent_t  addr_head;
@@ -184,13 +190,21 @@ module gsw_egr_fetch
   assign ch_prog   = prog_i[ch_ctx.src];
   assign ch_complete = !(ch_prog.active && (ch_prog.idx == ch_ctx.idx));
 
-  // The link entry of a group is written once the next group is complete
-  assign ch_group_end  = ch_cell_q + CELL_CNT_W'(GROUP_CELLS);
-  assign ch_link_ready = ch_complete || (ch_prog.cells_written >= ch_group_end);
+  // The link entry of a group is written once the next group is complete.
+  // It is read while the group is still being chased, one group ahead, so
+  // the cell reads run on across the group boundary without a bubble.
+  assign link_group_end = (CELL_CNT_W + 1)'(link_base_q) + (CELL_CNT_W + 1)'(2 * GROUP_CELLS);
+  assign link_has_next  = ((CELL_CNT_W + 1)'(link_base_q) + (CELL_CNT_W + 1)'(GROUP_CELLS))
+                          < (CELL_CNT_W + 1)'(ch_ctx.cells);
+  assign ch_link_ready  = ch_complete
+                       || ((CELL_CNT_W + 1)'(ch_prog.cells_written) >= link_group_end);
+  assign link_issue     = ch_active && ch_loaded_q && !ch_next_valid_q && !link_req_q
+                       && (link_pipe_q == '0) && link_has_next && ch_link_ready;
 
-  assign ch_push = ch_active && ch_loaded_q && ch_grp_valid_q
-                && (ch_cell_q < ch_ctx.cells) && !addr_full;
-  assign ch_done = ch_active && ch_loaded_q && (ch_cell_q == ch_ctx.cells);
+  assign ch_push  = ch_active && ch_loaded_q && ch_grp_valid_q
+                 && (ch_cell_q < ch_ctx.cells) && !addr_full;
+  assign ch_cross = ch_push && (ch_cell_q[1:0] == 2'd3) && (ch_cell_q + 1'b1 < ch_ctx.cells);
+  assign ch_done  = ch_active && ch_loaded_q && (ch_cell_q == ch_ctx.cells);
 
   assign link_granted = link_req_q && link_rd_gnt_i;
   assign link_rsp     = link_pipe_q[BUF_RD_LATENCY-1];
@@ -211,47 +225,70 @@ module gsw_egr_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ch_loaded_q    <= 1'b0;
-      ch_cell_q      <= '0;
-      ch_grp_valid_q <= 1'b0;
-      ch_grp_q       <= '0;
-      link_req_q     <= 1'b0;
-      link_addr_q    <= '0;
-      link_pipe_q    <= '0;
+      ch_loaded_q     <= 1'b0;
+      ch_cell_q       <= '0;
+      ch_grp_valid_q  <= 1'b0;
+      ch_grp_q        <= '0;
+      ch_next_valid_q <= 1'b0;
+      ch_next_q       <= '0;
+      link_req_q      <= 1'b0;
+      link_addr_q     <= '0;
+      link_base_q     <= '0;
+      link_pipe_q     <= '0;
     end else if (restart_i) begin
-      ch_loaded_q    <= 1'b0;
-      ch_cell_q      <= '0;
-      ch_grp_valid_q <= 1'b0;
-      link_req_q     <= 1'b0;
-      link_pipe_q    <= '0;
+      ch_loaded_q     <= 1'b0;
+      ch_cell_q       <= '0;
+      ch_grp_valid_q  <= 1'b0;
+      ch_next_valid_q <= 1'b0;
+      link_req_q      <= 1'b0;
+      link_pipe_q     <= '0;
     end else begin
       link_pipe_q <= {link_pipe_q[BUF_RD_LATENCY-2:0], link_granted};
 
+      // Current group
       if (ch_active && !ch_loaded_q && (ch_ctx.cells != '0)) begin
-        ch_loaded_q    <= 1'b1;
-        ch_cell_q      <= '0;
-        ch_grp_valid_q <= 1'b1;
-        ch_grp_q       <= ch_ctx.group0;
+        ch_loaded_q     <= 1'b1;
+        ch_cell_q       <= '0;
+        ch_grp_valid_q  <= 1'b1;
+        ch_grp_q        <= ch_ctx.group0;
+        ch_next_valid_q <= 1'b0;
+        link_addr_q     <= cell_addr_t'(ch_ctx.group0[GROUP_CELLS-1]);
+        link_base_q     <= '0;
       end else if (ch_done) begin
         ch_loaded_q <= 1'b0;
-      end else if (ch_push) begin
-        ch_cell_q <= ch_cell_q + 1'b1;
-        if ((ch_cell_q[1:0] == 2'd3) && (ch_cell_q + 1'b1 < ch_ctx.cells)) begin
-          ch_grp_valid_q <= 1'b0;
-          link_addr_q    <= cell_addr_t'(ch_grp_q[3]);
+      end else begin
+        if (ch_push) begin
+          ch_cell_q <= ch_cell_q + 1'b1;
+        end
+        if (ch_cross) begin
+          if (ch_next_valid_q) begin
+            ch_grp_q        <= ch_next_q;
+            ch_next_valid_q <= 1'b0;
+          end else if (link_rsp) begin
+            ch_grp_q <= link_rd_i.next;
+          end else begin
+            ch_grp_valid_q <= 1'b0;
+          end
+        end else if (link_rsp) begin
+          if (ch_grp_valid_q) begin
+            ch_next_q       <= link_rd_i.next;
+            ch_next_valid_q <= 1'b1;
+          end else begin
+            ch_grp_q       <= link_rd_i.next;
+            ch_grp_valid_q <= 1'b1;
+          end
+        end
+        if (link_rsp) begin
+          link_addr_q <= cell_addr_t'(link_rd_i.next[GROUP_CELLS-1]);
+          link_base_q <= link_base_q + CELL_CNT_W'(GROUP_CELLS);
         end
       end
 
-      // Link read of the group just finished, when the ingress has linked it
+      // Link read of the next group, once the ingress has linked it
       if (link_granted) begin
         link_req_q <= 1'b0;
-      end else if (ch_active && ch_loaded_q && !ch_grp_valid_q && !link_req_q
-                   && (link_pipe_q == '0) && ch_link_ready) begin
+      end else if (link_issue) begin
         link_req_q <= 1'b1;
-      end
-      if (link_rsp) begin
-        ch_grp_valid_q <= 1'b1;
-        ch_grp_q       <= link_rd_i.next;
       end
     end
   end
@@ -416,6 +453,7 @@ module gsw_egr_fetch
   `GSW_ASSERT(hdr_rsp_on_time,
               !(ctx_push && !hdr_pipe_q[BUF_RD_LATENCY-1].noread) || hdr_rd_i.valid)
   `GSW_ASSERT(link_rsp_on_time, !link_rsp || link_rd_i.valid)
+  `GSW_ASSERT(link_rsp_has_room, !link_rsp || (ch_loaded_q && !ch_next_valid_q))
   `GSW_ASSERT(cell_rsp_on_time, !cell_pipe_q[BUF_RD_LATENCY-1] || cell_rd_i.valid)
   `GSW_ASSERT(hdr_request_held, hdr_rd_o.valid && !hdr_rd_gnt_i && !restart_i |=> $stable(hdr_rd_o))
   `GSW_ASSERT(link_request_held,
