@@ -228,6 +228,7 @@ module gsw_tl_tx
   // Output to the DLL
   // ==========================================================================
   tlp_beat_t out_q;
+  logic      cut_q;
   logic      open_q;
   logic      drain_q;
   logic      link_active;
@@ -236,6 +237,8 @@ module gsw_tl_tx
   logic      can_start;
 
   tlp_beat_t out_d;
+  logic      cut_d;
+  logic      cut_now;
   logic      open_d;
   logic      drain_d;
   logic      done_valid;
@@ -257,6 +260,8 @@ module gsw_tl_tx
 
   always_comb begin
     out_d          = out_q;
+    cut_d          = cut_q;
+    cut_now        = 1'b0;
     open_d         = open_q;
     drain_d        = drain_q;
     pop            = 1'b0;
@@ -272,8 +277,9 @@ module gsw_tl_tx
       // The DLL takes nothing while the link is down, so queued beats are
       // dropped one a cycle and each TLP is reported as nullified.
       out_d = '0;
+      cut_d = 1'b0;
       if (out_q.valid) begin
-        done_valid     = 1'b1;
+        done_valid     = !cut_q;
         done_nullified = 1'b1;
         drain_d        = drain_q || !out_q.eop;
         open_d         = 1'b0;
@@ -295,7 +301,7 @@ module gsw_tl_tx
         sent_lane    = out_q.eop_lane;
         sent_nullify = out_q.nullify;
         if (out_q.eop) begin
-          done_valid     = 1'b1;
+          done_valid     = !cut_q;
           done_nullified = out_q.nullify;
         end
       end
@@ -308,6 +314,7 @@ module gsw_tl_tx
 
       if (out_free) begin
         out_d = '0;
+        cut_d = 1'b0;
         if (open_q) begin
           if (!fifo_empty) begin
             pop    = 1'b1;
@@ -315,13 +322,19 @@ module gsw_tl_tx
             open_d = !head.eop;
           end else begin
             // A TLP that runs dry ends at once, nullified, and the rest of it
-            // is dropped as it arrives.
+            // is dropped as it arrives. Its completion goes out now rather
+            // than when the DLL takes the cut beat, so the core learns of the
+            // cut before it hands over a later TLP.
             out_d.valid    = 1'b1;
             out_d.eop      = 1'b1;
             out_d.eop_lane = lane_t'(LANES - 1);
             out_d.nullify  = 1'b1;
+            cut_d          = 1'b1;
+            cut_now        = 1'b1;
             open_d         = 1'b0;
             drain_d        = 1'b1;
+            done_valid     = 1'b1;
+            done_nullified = 1'b1;
           end
         end else if (!drain_q && can_start) begin
           pop    = 1'b1;
@@ -335,10 +348,12 @@ module gsw_tl_tx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_q   <= '0;
+      cut_q   <= 1'b0;
       open_q  <= 1'b0;
       drain_q <= 1'b0;
     end else begin
       out_q   <= out_d;
+      cut_q   <= cut_d;
       open_q  <= open_d;
       drain_q <= drain_d;
     end
@@ -385,6 +400,8 @@ module gsw_tl_tx
   `GSW_ASSERT(tx_valid_held, out_q.valid && !tlp_ready_i && link_active |=> $stable(out_q))
   `GSW_ASSERT(tx_contiguous, accept && !out_q.eop |=> out_q.valid || !link_active)
   `GSW_ASSERT(tx_nullify_at_end, out_q.valid && out_q.nullify |-> out_q.eop)
+  `GSW_ASSERT(tx_cut_is_closing_beat, cut_q |-> out_q.valid && out_q.eop && out_q.nullify)
+  `GSW_ASSERT(tx_cut_alone, !(cut_now && accept && out_q.eop))
   `GSW_ASSERT_KNOWN(tx_ready_known, egr_ready_o)
   `GSW_ASSERT_KNOWN(tx_valid_known, tlp_o.valid)
   `GSW_COVER(tx_ran_dry, out_free && open_q && fifo_empty && link_active)
