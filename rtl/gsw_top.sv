@@ -86,6 +86,7 @@ module gsw_top
   arb_cfg_t     [NUM_PORTS-1:0] arb_cfg;
   logic         [NUM_PORTS-1:0] port_contained;
   core_count_t  [NUM_PORTS-1:0] core_count;
+  phy_beat_t    [NUM_PORTS-1:0] port_tx;
 
   // --------------------------------------------------------------------------
   // Port slices
@@ -98,7 +99,7 @@ module gsw_top
       .rst_ni        (rst_sync_n),
       .phy_rx_i      (phy_rx_i[port]),
       .link_up_i     (link_up_i[port]),
-      .phy_tx_o      (phy_tx_o[port]),
+      .phy_tx_o      (port_tx[port]),
       .phy_tx_ready_i(phy_tx_ready_i[port]),
       .retrain_req_o (retrain_req_o[port]),
       .link_disable_o(link_disable_o[port]),
@@ -116,6 +117,13 @@ module gsw_top
       .err_o         (port_err[port]),
       .count_o       (port_count[port])
     );
+
+    // The transmit registers clear only once the reset has passed the
+    // synchronizer, so the valid is also gated with the reset pin itself.
+    always_comb begin
+      phy_tx_o[port]       = port_tx[port];
+      phy_tx_o[port].valid = port_tx[port].valid && rst_ni;
+    end
   end
 
   // --------------------------------------------------------------------------
