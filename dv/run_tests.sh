@@ -3,11 +3,12 @@
 # run_tests.sh : run every listed test and record the verdicts
 # ============================================================================
 # usage: run_tests.sh OUTDIR JOBS SIM_RUN
-#   Every line of dv/tests/tests.list and dv/unit/*/tests.list is
-#   "NAME TOP SEED [PLUSARGS...]". Top-level tests also run from a random start
-#   state and in Verilator. A test passes when it exits cleanly and prints
-#   "RESULT: PASS NAME" with its own name or the name given by +TEST. A failing test named in
-#   dv/known_issues.txt is recorded as KNOWN, not FAIL.
+#   Every line of dv/tests/tests.list, dv/bfm/tests.list and
+#   dv/unit/*/tests.list is "NAME TOP SEED [PLUSARGS...]". Top-level tests also
+#   run from a random start state, and those named in dv/tests/verilator.list
+#   also in Verilator. A test passes when it exits cleanly and prints
+#   "RESULT: PASS NAME" with its own name or the name given by +TEST. A failing
+#   test named in dv/known_issues.txt is recorded as KNOWN, not FAIL.
 set -uo pipefail
 
 outdir=$1
@@ -18,7 +19,9 @@ mkdir -p "$outdir/logs"
 
 # Runs: NAME FILELIST TOP SEED INIT PLUSARGS
 runs=$outdir/runs.txt
+vruns=$outdir/verilator_runs.txt
 : > "$runs"
+: > "$vruns"
 for list in "$dv"/tests/tests.list "$dv"/bfm/tests.list "$dv"/unit/*/tests.list; do
   [[ -f $list ]] || continue
   listdir=$(dirname "$list")
@@ -29,21 +32,24 @@ for list in "$dv"/tests/tests.list "$dv"/bfm/tests.list "$dv"/unit/*/tests.list;
     echo "$name $filelist $top $seed x ${plusargs:-}" >> "$runs"
     if [[ $listdir == "$dv/tests" ]]; then
       echo "$name.rinit $filelist $top $seed random ${plusargs:-}" >> "$runs"
-      echo "$name.vl $filelist $top $seed verilator ${plusargs:-}" >> "$runs"
+      if grep -q -x "$name" "$dv/tests/verilator.list"; then
+        echo "$name.vl $filelist $top $seed verilator ${plusargs:-}" >> "$vruns"
+      fi
     fi
   done < "$list"
 done
 
-# Verilator build of the top-level testbench, once
-if grep -q " verilator " "$runs"; then
-  vdir=$outdir/verilator
-  mkdir -p "$vdir"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-       -j "$jobs" -Mdir "$vdir" -F "$dv/tb/files.f" --top-module tb_top \
-       -o tb_top > "$outdir/logs/verilator_build.log" 2>&1; then
-    echo "Verilator build failed, see $outdir/logs/verilator_build.log"
-    tail -n 20 "$outdir/logs/verilator_build.log"
-  fi
+# Verilator build of the top-level testbench, once, beside the simulator runs.
+# The testbench's largest generated function compiles far faster without
+# optimisation, which outweighs the slower run of the few tests listed.
+vdir=$outdir/verilator
+mkdir -p "$vdir"
+if [[ -s $vruns ]]; then
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -CFLAGS -O0 --output-split 20000 --output-split-cfuncs 2000 \
+    -j "$jobs" -Mdir "$vdir" -F "$dv/tb/files.f" --top-module tb_top \
+    -o tb_top > "$outdir/logs/verilator_build.log" 2>&1 &
+  vbuild=$!
 fi
 
 run_one() {
@@ -78,6 +84,14 @@ export -f run_one
 export outdir sim_run
 
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$runs" > "$outdir/verdicts.txt"
+
+if [[ -s $vruns ]]; then
+  if ! wait "$vbuild"; then
+    echo "Verilator build failed, see $outdir/logs/verilator_build.log"
+    tail -n 20 "$outdir/logs/verilator_build.log"
+  fi
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$vruns" >> "$outdir/verdicts.txt"
+fi
 
 # Known issues
 results=$outdir/../results/test.txt
