@@ -110,10 +110,22 @@ module gsw_port
   // ==========================================================================
   // Link control and receive credits
   // ==========================================================================
+  // LinkUp is registered at the slice edge, so the PHY's timing does not reach
+  // the credit counters of the link control
+  logic link_up_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q <= 1'b0;
+    end else begin
+      link_up_q <= link_up_i;
+    end
+  end
+
   gsw_link_ctrl u_link_ctrl (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .link_up_i       (link_up_i),
+    .link_up_i       (link_up_q),
     .vc1_enable_i    (route_i[PORT_ID].vc1_enable),
     .hold_i          (hold),
     .dllp_i          (rx_dllp),
@@ -213,7 +225,7 @@ module gsw_port
   always_comb begin
     status_o          = '0;
     status_o.dl_state = dl_state;
-    status_o.link_up  = link_up_i;
+    status_o.link_up  = link_up_q;
     status_o.vc_ready = fc_limit.vc_ready;
 
     err_d                 = tl_err;
