@@ -1,0 +1,107 @@
+.. ============================================================================
+.. design_review.rst : review findings, fixes and coverage
+.. ============================================================================
+
+===============
+6 Design Review
+===============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. They worked concrete cases through
+it and reported faults they could show. A second review of the plan added the
+cases S1 to S4. Each finding below gives the failing case, its severity, the fix
+now in the design and the test or run that covers it. Test names are those of
+``dv/tests/tests.list`` and of the unit testbenches, and their results are in
+the README and the known issues.
+
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| ID   | Failing case                                 | Severity  | Fix                                          | Covered by                         |
++======+==============================================+===========+==============================================+====================================+
+| R1   | A queue's head stayed busy until its TLP's   | high      | An issue pointer runs ahead of the commit    | throughput; issue-pipeline model   |
+|      | last beat, so one queue sent a TLP every 16  |           | head with up to eight TLPs in flight per     |                                    |
+|      | cycles and permutation traffic of 256-byte   |           | egress. An underrun nullifies, drops later   |                                    |
+|      | writes reached about 70% of offered beats.   |           | issued TLPs, returns their credits and       |                                    |
+|      |                                              |           | rewinds.                                     |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R2   | The successor of an in-flight head was read  | high      | A successor register per queue, loaded from  | mem_write; issue-pipeline model    |
+|      | at issue, so a TLP enqueued later behind it  |           | the link store or from a later enqueue onto  | (planted fault caught as deadlock) |
+|      | was lost with its cells and credits.         |           | the last issued entry.                       |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R3   | An enqueue wrote the new entry and the old   | high      | A separate link store per partition, so the  | small_write_flood; flood and       |
+|      | tail's link into one RAM, 1.09 writes a      |           | header RAM and the link store each see one   | desc_burst (buffer unit)           |
+|      | cycle for one-beat TLPs at line rate.        |           | write and one read per TLP.                  |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R4   | The write bank choice waited for the read    | high      | Claimed banks are the OR of registered read  | bank_contention and full_buffer    |
+|      | grants of the same cycle, a pair-linked list |           | requests, writes take banks by a three-phase | (buffer unit); make synth          |
+|      | gave 0.5 cells a cycle against 0.486 needed, |           | matching on current tails, and cell lists    |                                    |
+|      | and a greedy choice could strand a tail-     |           | are in groups of four with a decoupled link  |                                    |
+|      | creating write.                              |           | chase.                                       |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R5   | The replay RAM stored whole beats and        | medium    | DW packing and admission against the TLP's   | replay_window; tx_window_fill (DLL |
+|      | admitted a TLP only with room for a maximum  |           | own length.                                  | unit)                              |
+|      | TLP, about 95% of full rate at a 1 us Ack    |           |                                              |                                    |
+|      | round trip.                                  |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R6   | A header credit was released early while its | high      | Early header release only for TLPs without   | credit_early and credit_pool_full  |
+|      | data stayed in the reserve, leaving 20       |           | data or with data in the shared pool.        | (buffer unit)                      |
+|      | advertised cells unbacked after 56 small     |           |                                              |                                    |
+|      | writes with the shared pool full.            |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R7   | Broadcast copies could pass earlier posted   | medium    | Copies carry the posted barrier of the       | unsupported (copies of broadcast   |
+|      | writes from the upstream port to the same    |           | upstream port's queue to their port.         | messages are not built yet)        |
+|      | port.                                        |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R8   | An Ack or Nak naming ACKD_SEQ was rejected,  | high      | The window includes ACKD_SEQ.                | tx_ackd_seq and tx_window (DLL     |
+|      | so Nak 99 with 100 to 102 outstanding        |           |                                              | unit); replay model                |
+|      | replayed nothing and raised a fatal protocol |           |                                              |                                    |
+|      | error.                                       |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R9   | A copy failing its LCRC after cut-through    | high      | Credits Received and releases count only     | lcrc_replay; lcrc_throughput;      |
+|      | returned its credits and so did its replay,  |           | TLPs that passed. Failed, nullified and      | rx_squash (DLL unit); bad_discard  |
+|      | so after 32 errors the posted data credits   |           | squashed copies free their cells without     | and credit_conservation (buffer    |
+|      | exceeded the reserve. The TLP after a bad    |           | credits, and the next TLP is squashed when   | unit)                              |
+|      | one was also written.                        |           | the pending verdict fails.                   |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R10  | A discarded or flushed posted TLP never      | high      | Every removal of a posted descriptor         | lcrc_replay (no test yet flushes a |
+|      | counted as retired, so a later read from     |           | advances the retired count, and a request    | port with reads queued)            |
+|      | that source waited for ever.                 |           | moved by a flush has its barrier cleared.    |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R11  | After a link-down with 320 reserve cells     | high      | Pending credits per port. FC init advertises | No test yet (link-down under       |
+|      | held by queued writes, FC init advertised    |           | only backed credits, and unused old credits  | congestion)                        |
+|      | the full PD again and the old writes later   |           | and freed old charges return to pending.     |                                    |
+|      | returned their credits to the new link.      |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R12  | Enabling VC1 under VC0 load added 40 header  | high      | VC1 credits count as outstanding from reset. | vc1_enable_load; hdr_hold (buffer  |
+|      | credits against 160 free entries with 160    |           |                                              | unit)                              |
+|      | outstanding.                                 |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R13  | An egress link-down during cut-through freed | medium    | A TLP is discarded only after its ingress    | No test yet (egress link-down      |
+|      | cells while the ingress was still writing    |           | end, by walking its list.                    | during cut-through)                |
+|      | the rest.                                    |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| R14  | A completion still in another port's         | medium    | A port not in DL_Active drops and counts     | upstream_linkdown (traffic drained |
+|      | pipeline when the upstream link fell reached |           | everything routed to it until DL_Active.     | before the link-down, so the in-   |
+|      | the host after retraining, with a reused     |           |                                              | flight case is not yet tested)     |
+|      | tag.                                         |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| S1   | Reads from a drive to a host that withholds  | high      | A header credit is released early only while | hdr_partition; hdr_hold (buffer    |
+|      | non-posted credits returned their header     |           | the partition's free entries exceed the      | unit)                              |
+|      | credits early, so from the 57th waiting read |           | port's outstanding header credits.           |                                    |
+|      | advertised credits had no entry, and at 256  |           |                                              |                                    |
+|      | the next TLP was lost.                       |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| S2   | After upstream link-down, secondary bus      | high      | A link_disable_o output per port, asserted   | upstream_linkdown                  |
+|      | reset or release of containment, the drives  |           | for these events. A port leaves DL_Inactive  |                                    |
+|      | stayed in DL_Active because retraining keeps |           | only after LinkUp was low and is high again. |                                    |
+|      | LinkUp high, and every downstream port       |           |                                              |                                    |
+|      | waited in DL_Init.                           |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| S3   | VC1 advertised 16 completion data credits    | high      | VC1 advertises 32 CplD credits, and the      | vc1_cpl512                         |
+|      | (256 bytes), so a 512-byte completion on VC1 |           | reserve for the whole advertisement is then  |                                    |
+|      | could never be sent to the switch.           |           | exactly 512 cells.                           |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| S4   | ID-based ordering compared a completion's    | high      | A completion compares its completer ID with  | ido_order                          |
+|      | requester ID, so a drive's IDO completion    |           | the posted requests' requester IDs.          |                                    |
+|      | passed its own earlier posted write and the  |           |                                              |                                    |
+|      | host read stale data.                        |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
