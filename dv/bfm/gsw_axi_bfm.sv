@@ -196,11 +196,16 @@ module gsw_axi_bfm
   int unsigned out_of_reset;
   bit          reset_seen;
 
+  // The switch's outputs are checked on clock edges in reset, once its
+  // asynchronous reset has acted, not at the instant reset falls
+  always @(posedge clk_i) begin
+    if (!rst_ni && (awready_i | wready_i | arready_i | bvalid_i | rvalid_i) === 1'b1) begin
+      tb_error("AXI ready or valid asserted in reset");
+    end
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      if ((awready_i | wready_i | arready_i | bvalid_i | rvalid_i) === 1'b1) begin
-        tb_error("AXI ready or valid asserted in reset");
-      end
       aw_count = 0;
       w_count  = 0;
       b_count  = 0;

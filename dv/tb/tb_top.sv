@@ -406,8 +406,9 @@ module tb_top;
       phys[port].rate_phase = $urandom_range(phys[port].rate_den - 1);
       phys[port].up_delay   = 16 + $urandom_range(32);
     end
+    // The switch powers up in its random state and reset falls before the
+    // first clock edge, so nothing is checked before the reset has acted
     rst_n = 1'b1;
-    repeat (4 + $urandom_range(28)) @(posedge clk);
   endtask
 
   // --------------------------------------------------------------------------
