@@ -230,7 +230,9 @@ Configuration and I/O TC    A configuration or I/O request with a TC other than
 =========================== ==================================================
 
 A poisoned TLP (EP set) is forwarded unchanged and logged as a poisoned TLP
-at the ingress bridge.
+at the ingress bridge. The switch does not check ECRC. A TLP with data is
+forwarded without its digest and with TD cleared, because the buffer holds
+payload only. A TLP without data keeps its digest.
 
 3.6.2 TC to VC
 --------------
@@ -252,12 +254,16 @@ applied in the order given, and the first that matches decides.
 =================================== ======================================== =====================================
 TLP                                 Condition                                Destination
 =================================== ======================================== =====================================
-Memory request from port 0          In the window of downstream bridge p     Port p
+Memory request from port 0          Memory enable of the upstream bridge     Port p
+                                    set, in its window and in the window of
+                                    downstream bridge p
 Memory request from port 0          Otherwise                                Unsupported Request
 Memory request from port p > 0      Bus master enable of bridge p clear      Unsupported Request
 Memory request from port p > 0      In the window of another bridge q        Port q
 Memory request from port p > 0      In its own window, or in the upstream    Unsupported Request
                                     bridge's windows
+Memory request from port p > 0      Bus master enable of the upstream bridge Unsupported Request
+                                    clear
 Memory request from port p > 0      Otherwise                                Port 0
 Configuration Type 0, port 0        Any                                      Upstream bridge
 Configuration Type 1, port 0        Bus = internal bus                       Bridge of device, Unsupported Request
@@ -277,6 +283,13 @@ Message broadcast                   From port 0                              Int
 Message local, INTx, PM             Any                                      Internal function
 Message by address or ID            As memory requests and completions       As memory requests and completions
 =================================== ======================================== =====================================
+
+Messages are not gated by bus master enable. With ACS source validation set
+on bridge p, a request from port p whose requester bus lies outside the
+bridge's secondary to subordinate range is an Unsupported Request. With ACS
+request redirect or completion redirect set (the latter only for completions
+without Relaxed Ordering), peer-to-peer traffic from port p goes to port 0
+instead.
 
 A TLP never goes back out of the port it came in on. A request that would
 is an Unsupported Request. A non-posted Unsupported Request is completed by
