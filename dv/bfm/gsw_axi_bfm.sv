@@ -196,11 +196,20 @@ module gsw_axi_bfm
   int unsigned out_of_reset;
   bit          reset_seen;
 
-  // The switch's outputs are checked on clock edges in reset, once its
-  // asynchronous reset has acted, not at the instant reset falls
+  // The switch's outputs are checked from the second clock edge in reset. A
+  // switch started in a random state whose internal reset was already low sees
+  // no falling edge, so in simulation its flops clear only at the first edge.
+  int unsigned reset_edges;
+
   always @(posedge clk_i) begin
-    if (!rst_ni && (awready_i | wready_i | arready_i | bvalid_i | rvalid_i) === 1'b1) begin
-      tb_error("AXI ready or valid asserted in reset");
+    if (rst_ni !== 1'b0) begin
+      reset_edges = 0;
+    end else begin
+      if (reset_edges > 0 &&
+          (awready_i | wready_i | arready_i | bvalid_i | rvalid_i) === 1'b1) begin
+        tb_error("AXI ready or valid asserted in reset");
+      end
+      reset_edges++;
     end
   end
 
