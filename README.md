@@ -71,10 +71,10 @@ that produced it; the targets are the statement of work's.
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
-| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 100.00% (worst port) | at least 97% | `make test` (throughput) |
-| Zero-load latency, first ingress beat to first egress beat | 37 cycles | at most 48 | `make test` (latency) |
-| Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 98.95% | at least 90% | `make test` (lcrc_throughput) |
-| Egress beats carrying TLP bytes with Acks 1 us late | 99.34% | at least 97% | `make test` (replay_window) |
+| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.93% (worst port, worst start) | at least 97% | `make test` (throughput) |
+| Zero-load latency, first ingress beat to first egress beat | 37 cycles (worst start) | at most 48 | `make test` (latency) |
+| Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 98.96% (worst start) | at least 90% | `make test` (lcrc_throughput) |
+| Egress beats carrying TLP bytes with Acks 1 us late | 99.05% (worst start) | at least 97% | `make test` (replay_window) |
 | Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC | the same | `make test` (credit_example) |
 | Worst setup slack at 450 MHz, slow corner, before layout: control slice | +197 ps | at least 0 | `make synth` |
 | Worst setup slack at 450 MHz, slow corner, before layout: port slice | -33 ps (best of two runs) | at least 0 | `make synth` |
@@ -82,8 +82,12 @@ that produced it; the targets are the statement of work's.
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model | 4,717 states, no error | no error | `make model` |
 
-All top-level tests but one pass, from a four-state and from a random start
-state, as do the unit tests of the data link layers and the shared buffer. The
+Each test runs from a four-state start and from a random start state, and the
+worst of the two is given. All top-level tests but one pass in both, as do the
+unit tests of the data link layers and the shared buffer, and six top-level
+tests also pass in Verilator. `.ci/run` reported 113 passed, 0 failed, with
+two known failures as listed, in 23 minutes on eight cores, most of it the
+Verilator build. The
 one failing test, the misses above and the parts not yet built are listed in
 the known issues. Place and route (`make pnr`), coverage and formal proofs
 have not been run.
