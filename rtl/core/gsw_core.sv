@@ -24,6 +24,7 @@ module gsw_core
   input  fc_limit_t    [NUM_PORTS-1:0] fc_limit_i,
   input  port_status_t [NUM_PORTS-1:0] port_status_i,
   input  logic         [NUM_PORTS-1:0] port_contained_i,
+  output logic         [NUM_PORTS-1:0] port_empty_o,
 
   // Internal function
   output int_rx_t                      int_rx_o,
@@ -38,6 +39,8 @@ module gsw_core
 
   import gsw_core_pkg::*;
   import gsw_egr_pkg::*;
+
+  assign port_empty_o = '0;
 
   // --------------------------------------------------------------------------
   // Buffer

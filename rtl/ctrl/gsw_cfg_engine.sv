@@ -34,9 +34,22 @@ module gsw_cfg_engine
   output tlp_desc_t                     cpl_desc_o,
   input  logic [NUM_PORTS-1:0]          cpl_full_i,
 
+  // Messages for the error, interrupt and containment units
+  output err_msg_t                      err_msg_o,
+  output intx_msg_t                     intx_msg_o,
+  input  port_status_t [NUM_PORTS-1:0]  port_status_i,
+  input  logic [NUM_PORTS-1:0]          cpl_abort_i,
+  output msg_req_t                      pme_req_o,
+  input  logic                          pme_ready_i,
+
   // Events for the counters
   output int_event_t                    event_o
 );
+
+  assign err_msg_o  = '0;
+  assign intx_msg_o = '0;
+  assign pme_req_o  = '0;
+
 
   localparam int unsigned NUM_INTERNAL_DEVICES = NUM_DS_PORTS;
 

@@ -28,17 +28,16 @@ module gsw_cfg_space
   input  cfg_addr_t     mgmt_rd_addr_i,
   output logic [31:0]   mgmt_rd_data_o,
 
-  // Port and slot
+  // Capabilities kept in their own units
+  input  cap_rd_t       cap_rd_i,
+
+  // Port
   input  port_status_t  port_status_i,
-  input  logic          slot_presence_i,
-  input  logic          slot_attn_button_i,
-  input  logic          slot_power_fault_i,
-  output logic          slot_power_en_o,
-  output logic [1:0]    slot_attn_ind_o,
-  output logic [1:0]    slot_power_ind_o,
 
   // Settings
+  input  logic [7:0]    internal_bus_i,
   output bridge_route_t route_o,
+  output bridge_ctl_t   ctl_o,
   output logic          sec_bus_reset_o,
   output logic          link_disable_o
 );
@@ -63,44 +62,6 @@ module gsw_cfg_space
   assign link_up   = port_status_i.link_up;
 
   // --------------------------------------------------------------------------
-  // Slot events
-  // --------------------------------------------------------------------------
-  logic [1:0] settle_q;
-  logic       primed;
-  logic       presence_q;
-  logic       button_q;
-  logic       fault_q;
-  logic       dl_active_q;
-
-  logic       button_event;
-  logic       fault_event;
-  logic       presence_event;
-  logic       dll_event;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_q    <= '0;
-      presence_q  <= 1'b0;
-      button_q    <= 1'b0;
-      fault_q     <= 1'b0;
-      dl_active_q <= 1'b0;
-    end else begin
-      settle_q    <= primed ? settle_q : settle_q + 2'd1;
-      presence_q  <= slot_presence_i;
-      button_q    <= slot_attn_button_i;
-      fault_q     <= slot_power_fault_i;
-      dl_active_q <= dl_active;
-    end
-  end
-
-  // Edges are ignored until the input synchronizers have filled after reset
-  assign primed         = settle_q == 2'd3;
-  assign button_event   = DOWNSTREAM && primed && slot_attn_button_i && !button_q;
-  assign fault_event    = DOWNSTREAM && primed && slot_power_fault_i && !fault_q;
-  assign presence_event = DOWNSTREAM && primed && (slot_presence_i != presence_q);
-  assign dll_event      = DOWNSTREAM && primed && (dl_active != dl_active_q);
-
-  // --------------------------------------------------------------------------
   // Register image
   // --------------------------------------------------------------------------
   // One value holds every implemented DW, so that a read follows all of them
@@ -121,14 +82,8 @@ module gsw_cfg_space
     logic [31:0] dev_ctl;
     logic [31:0] lnk_cap;
     logic [31:0] lnk_ctl;
-    logic [31:0] slot_cap;
-    logic [31:0] slot_ctl;
     logic [31:0] lnk_cap2;
     logic [31:0] lnk_ctl2;
-    logic [31:0] msi_ctl;
-    logic [31:0] msi_addr;
-    logic [31:0] msi_addr_hi;
-    logic [31:0] msi_data;
     logic [31:0] vc_hdr;
     logic [31:0] vc_cap1;
     logic [31:0] vc0_cap;
@@ -157,7 +112,7 @@ module gsw_cfg_space
   assign image.cap_ptr       = {24'h0, PCIE_CAP_OFFSET};
   assign image.intr          = {9'h0, regs_q.sec_bus_reset, 4'h0,
                                 regs_q.bctl_serr, regs_q.bctl_parity,
-                                8'h00, regs_q.int_line};
+                                8'h01, regs_q.int_line};
 
   // PCI Express capability
   assign image.pcie_cap = {2'b00, 5'h0, DOWNSTREAM, PORT_TYPE, 4'h2, MSI_CAP_OFFSET, 8'h10};
@@ -167,32 +122,12 @@ module gsw_cfg_space
                            regs_q.dev_mps, regs_q.dev_relaxed_en,
                            regs_q.dev_ur_en, regs_q.dev_fatal_en,
                            regs_q.dev_nonfatal_en, regs_q.dev_cor_en};
-  assign image.lnk_cap  = {PORT_NUMBER, 3'h0, 1'b1, 8'h0, 2'b00, LINK_WIDTH, LINK_SPEED};
+  assign image.lnk_cap  = {PORT_NUMBER, 3'h0, 1'b1, DOWNSTREAM, 7'h0, 2'b00, LINK_WIDTH, LINK_SPEED};
   assign image.lnk_ctl  = {2'b00, dl_active, 3'h0, (link_up ? LINK_WIDTH : 6'd0), LINK_SPEED,
                            8'h00, regs_q.extended_synch, regs_q.common_clock,
                            1'b0, regs_q.link_disable, 4'h0};
   assign image.lnk_cap2 = {24'h0, 7'b0001111, 1'b0};
   assign image.lnk_ctl2 = {28'h0, regs_q.target_speed};
-
-  // Slot registers exist on downstream bridges only
-  if (DOWNSTREAM) begin : g_slot_image
-    assign image.slot_cap = {13'(BRIDGE), 1'b1, 11'h0, 7'b1011011};
-    assign image.slot_ctl = {7'h0, regs_q.slot_dll_chg, 1'b0, slot_presence_i, 2'b00,
-                             regs_q.slot_presence_chg, 1'b0, regs_q.slot_fault, regs_q.slot_button,
-                             3'h0, regs_q.slot_dll_en, 1'b0,
-                             regs_q.slot_power_off, regs_q.slot_power_ind, regs_q.slot_attn_ind,
-                             regs_q.slot_hp_int_en, 1'b0, regs_q.slot_presence_en, 1'b0,
-                             regs_q.slot_fault_en, regs_q.slot_button_en};
-  end else begin : g_no_slot_image
-    assign image.slot_cap = '0;
-    assign image.slot_ctl = '0;
-  end
-
-  // MSI capability
-  assign image.msi_ctl     = {8'h0, 1'b1, regs_q.msi_mme, 3'h0, regs_q.msi_enable, 8'h00, 8'h05};
-  assign image.msi_addr    = {regs_q.msi_addr, 2'b00};
-  assign image.msi_addr_hi = regs_q.msi_addr_hi;
-  assign image.msi_data    = {16'h0, regs_q.msi_data};
 
   // VC capability
   assign image.vc_hdr  = {VC_NEXT_OFFSET, 4'h1, 16'h0002};
@@ -225,14 +160,8 @@ module gsw_cfg_space
       CFG_DEV_CTL:       return img.dev_ctl;
       CFG_LNK_CAP:       return img.lnk_cap;
       CFG_LNK_CTL:       return img.lnk_ctl;
-      CFG_SLOT_CAP:      return img.slot_cap;
-      CFG_SLOT_CTL:      return img.slot_ctl;
       CFG_LNK_CAP2:      return img.lnk_cap2;
       CFG_LNK_CTL2:      return img.lnk_ctl2;
-      CFG_MSI_CTL:       return img.msi_ctl;
-      CFG_MSI_ADDR:      return img.msi_addr;
-      CFG_MSI_ADDR_HI:   return img.msi_addr_hi;
-      CFG_MSI_DATA:      return img.msi_data;
       CFG_VC_HDR:        return img.vc_hdr;
       CFG_VC_CAP1:       return img.vc_cap1;
       CFG_VC0_CAP:       return img.vc0_cap;
@@ -245,8 +174,8 @@ module gsw_cfg_space
     endcase
   endfunction
 
-  assign cfg_rd_data_o  = read_dw(cfg_rd_addr_i, image);
-  assign mgmt_rd_data_o = read_dw(mgmt_rd_addr_i, image);
+  assign cfg_rd_data_o  = read_dw(cfg_rd_addr_i, image) | cap_rd_i.cfg;
+  assign mgmt_rd_data_o = read_dw(mgmt_rd_addr_i, image) | cap_rd_i.mgmt;
 
   // --------------------------------------------------------------------------
   // Writes
@@ -296,12 +225,6 @@ module gsw_cfg_space
   logic [31:0] new_dev_ctl;
   logic [31:0] new_lnk_ctl;
   logic [31:0] new_lnk_ctl2;
-  logic [31:0] new_slot_ctl;
-  logic [31:0] slot_clear;
-  logic [31:0] new_msi_ctl;
-  logic [31:0] new_msi_addr;
-  logic [31:0] new_msi_addr_hi;
-  logic [31:0] new_msi_data;
   logic [31:0] new_vc0_ctl;
   logic [31:0] new_vc1_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -317,12 +240,6 @@ module gsw_cfg_space
   assign new_dev_ctl       = write_dw(image.dev_ctl, CFG_DEV_CTL, cfg_wr_i, mgmt_wr_i);
   assign new_lnk_ctl       = write_dw(image.lnk_ctl, CFG_LNK_CTL, cfg_wr_i, mgmt_wr_i);
   assign new_lnk_ctl2      = write_dw(image.lnk_ctl2, CFG_LNK_CTL2, cfg_wr_i, mgmt_wr_i);
-  assign new_slot_ctl      = write_dw(image.slot_ctl, CFG_SLOT_CTL, cfg_wr_i, mgmt_wr_i);
-  assign slot_clear        = ones_written(CFG_SLOT_CTL, cfg_wr_i, mgmt_wr_i);
-  assign new_msi_ctl       = write_dw(image.msi_ctl, CFG_MSI_CTL, cfg_wr_i, mgmt_wr_i);
-  assign new_msi_addr      = write_dw(image.msi_addr, CFG_MSI_ADDR, cfg_wr_i, mgmt_wr_i);
-  assign new_msi_addr_hi   = write_dw(image.msi_addr_hi, CFG_MSI_ADDR_HI, cfg_wr_i, mgmt_wr_i);
-  assign new_msi_data      = write_dw(image.msi_data, CFG_MSI_DATA, cfg_wr_i, mgmt_wr_i);
   assign new_vc0_ctl       = write_dw(image.vc0_ctl, CFG_VC0_CTL, cfg_wr_i, mgmt_wr_i);
   assign new_vc1_ctl       = write_dw(image.vc1_ctl, CFG_VC1_CTL, cfg_wr_i, mgmt_wr_i);
 
@@ -364,31 +281,6 @@ module gsw_cfg_space
     regs_d.extended_synch  = new_lnk_ctl[7];
     regs_d.target_speed    = new_lnk_ctl2[3:0];
 
-    // Slot control and status
-    if (DOWNSTREAM) begin
-      regs_d.slot_button_en    = new_slot_ctl[0];
-      regs_d.slot_fault_en     = new_slot_ctl[1];
-      regs_d.slot_presence_en  = new_slot_ctl[3];
-      regs_d.slot_hp_int_en    = new_slot_ctl[5];
-      regs_d.slot_attn_ind     = new_slot_ctl[7:6];
-      regs_d.slot_power_ind    = new_slot_ctl[9:8];
-      regs_d.slot_power_off    = new_slot_ctl[10];
-      regs_d.slot_dll_en       = new_slot_ctl[12];
-
-      // An event in the cycle of a clear keeps the bit set
-      regs_d.slot_button       = (regs_q.slot_button && !slot_clear[16]) || button_event;
-      regs_d.slot_fault        = (regs_q.slot_fault && !slot_clear[17]) || fault_event;
-      regs_d.slot_presence_chg = (regs_q.slot_presence_chg && !slot_clear[19]) || presence_event;
-      regs_d.slot_dll_chg      = (regs_q.slot_dll_chg && !slot_clear[24]) || dll_event;
-    end
-
-    // MSI
-    regs_d.msi_enable  = new_msi_ctl[16];
-    regs_d.msi_mme     = new_msi_ctl[22:20];
-    regs_d.msi_addr    = new_msi_addr[31:2];
-    regs_d.msi_addr_hi = new_msi_addr_hi;
-    regs_d.msi_data    = new_msi_data[15:0];
-
     // VC resources
     regs_d.vc0_tc_map  = new_vc0_ctl[7:1];
     regs_d.vc1_tc_map  = new_vc1_ctl[7:1];
@@ -424,11 +316,22 @@ module gsw_cfg_space
     route_o.vc1_tc_map       = {regs_q.vc1_tc_map, 1'b0};
   end
 
-  assign sec_bus_reset_o  = regs_q.sec_bus_reset;
-  assign link_disable_o   = regs_q.link_disable;
-  assign slot_power_en_o  = DOWNSTREAM && !regs_q.slot_power_off;
-  assign slot_attn_ind_o  = DOWNSTREAM ? regs_q.slot_attn_ind : 2'b00;
-  assign slot_power_ind_o = DOWNSTREAM ? regs_q.slot_power_ind : 2'b00;
+  assign sec_bus_reset_o = regs_q.sec_bus_reset;
+  assign link_disable_o  = regs_q.link_disable;
+
+  always_comb begin
+    ctl_o             = '0;
+    ctl_o.bus_master  = regs_q.bus_master;
+    ctl_o.serr_en     = regs_q.cmd_serr;
+    ctl_o.int_disable = regs_q.int_disable;
+    ctl_o.bctl_serr   = regs_q.bctl_serr;
+    ctl_o.cor_en      = regs_q.dev_cor_en;
+    ctl_o.nonfatal_en = regs_q.dev_nonfatal_en;
+    ctl_o.fatal_en    = regs_q.dev_fatal_en;
+    ctl_o.ur_en       = regs_q.dev_ur_en;
+    ctl_o.bridge_id   = DOWNSTREAM ? {internal_bus_i, 5'(BRIDGE - 1), 3'd0}
+                                   : {regs_q.pri_bus, 5'd0, 3'd0};
+  end
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -437,6 +340,6 @@ module gsw_cfg_space
   `GSW_ASSERT_KNOWN(mgmt_wr_known, mgmt_wr_i.valid)
   `GSW_ASSERT_KNOWN(route_known, route_o)
   `GSW_ASSERT(tc0_on_vc0, route_o.vc0_tc_map[0] && !route_o.vc1_tc_map[0])
-  `GSW_ASSERT(upstream_has_no_slot, DOWNSTREAM || (!regs_q.link_disable && !regs_q.slot_button))
+  `GSW_ASSERT(upstream_never_link_disabled, DOWNSTREAM || !regs_q.link_disable)
 
 endmodule

@@ -54,10 +54,7 @@ module gsw_ctrl
   output route_table_t                         route_o,
   output port_cfg_t    [NUM_PORTS-1:0]         port_cfg_o,
   input  port_status_t [NUM_PORTS-1:0]         port_status_i,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Error reports are taken by AER logging, which is not in this slice yet.
   input  port_err_t    [NUM_PORTS-1:0]         port_err_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  port_count_t  [NUM_PORTS-1:0]         port_count_i,
 
   // Buffer and queue slice
@@ -67,6 +64,7 @@ module gsw_ctrl
   input  logic         [NUM_PORTS-1:0]         int_tx_pop_i,
   output arb_cfg_t     [NUM_PORTS-1:0]         arb_cfg_o,
   output logic         [NUM_PORTS-1:0]         port_contained_o,
+  input  logic         [NUM_PORTS-1:0]         port_empty_i,
   input  core_count_t  [NUM_PORTS-1:0]         core_count_i
 );
 
@@ -76,38 +74,59 @@ module gsw_ctrl
   // --------------------------------------------------------------------------
   // Nets
   // --------------------------------------------------------------------------
-  cfg_wr_t   [NUM_PORTS-1:0]       engine_wr;
-  cfg_wr_t   [NUM_PORTS-1:0]       mgmt_wr;
-  cfg_addr_t                       engine_rd_addr;
-  cfg_addr_t                       mgmt_rd_addr;
-  logic      [NUM_PORTS-1:0][31:0] engine_rd_data;
-  logic      [NUM_PORTS-1:0][31:0] mgmt_rd_data;
-  logic      [NUM_PORTS-1:0]       sec_bus_reset;
+  cfg_wr_t     [NUM_PORTS-1:0]       engine_wr;
+  cfg_wr_t     [NUM_PORTS-1:0]       mgmt_wr;
+  cfg_addr_t                         engine_rd_addr;
+  cfg_addr_t                         mgmt_rd_addr;
+  logic        [NUM_PORTS-1:0][31:0] engine_rd_data;
+  logic        [NUM_PORTS-1:0][31:0] mgmt_rd_data;
+  cap_rd_t     [NUM_PORTS-1:0]       cap_rd;
+  bridge_route_t [NUM_PORTS-1:0]     base_route;
+  bridge_ctl_t [NUM_PORTS-1:0]       bridge_ctl;
+  acs_ctl_t    [NUM_PORTS-1:0]       acs;
+  logic        [NUM_PORTS-1:0]       sec_bus_reset;
   /* verilator lint_off UNUSEDSIGNAL */
   // The upstream bridge has no Link Disable bit.
-  logic      [NUM_PORTS-1:0]       link_disable_bit;
+  logic        [NUM_PORTS-1:0]       link_disable_bit;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [NUM_PORTS-1:0]       hot_reset;
-  logic      [NUM_PORTS-1:0]       link_disable;
-  logic      [NUM_PORTS-1:0]       link_disable_q;
-  logic      [NUM_PORTS-1:0]       contained;
-  logic                            upstream_active;
+  logic        [NUM_PORTS-1:0]       hot_reset;
+  logic        [NUM_PORTS-1:0]       link_disable;
+  logic        [NUM_PORTS-1:0]       link_disable_q;
+  logic        [NUM_PORTS-1:0]       contained;
+  logic        [NUM_PORTS-1:0]       cpl_abort;
+  logic        [NUM_PORTS-1:0]       slot_hold;
+  logic                              upstream_active;
+  logic        [7:0]                 internal_bus;
 
-  logic                            cpl_push;
-  port_id_t                        cpl_port;
-  tlp_desc_t                       cpl_desc;
-  logic      [NUM_PORTS-1:0]       cpl_full;
-  logic      [DROP_W-1:0]          int_drop;
-  int_event_t                      int_event;
+  logic                              cpl_push;
+  port_id_t                          cpl_port;
+  tlp_desc_t                         cpl_desc;
+  logic        [NUM_PORTS-1:0]       cpl_full;
+  logic        [DROP_W-1:0]          int_drop;
+  int_event_t                        engine_event;
+  int_event_t                        int_event;
 
-  logic      [NUM_DS_PORTS-1:0]    presence;
-  logic      [NUM_DS_PORTS-1:0]    attn_button;
-  logic      [NUM_DS_PORTS-1:0]    power_fault;
-  logic      [NUM_DS_PORTS-1:0]    power_good;
+  err_msg_t                          err_msg;
+  intx_msg_t                         intx_msg;
+  msg_req_t    [NUM_UP_SOURCES-1:0]  up_req;
+  logic        [NUM_UP_SOURCES-1:0]  up_ready;
+  logic        [NUM_PORTS-1:0][2:0]  err_report;
+  logic        [NUM_PORTS-1:0]       uncor_fatal;
+  logic        [NUM_PORTS-1:0]       uncor_nonfatal;
+  logic        [NUM_PORTS-1:0]       dpc_err_cor;
+  logic        [NUM_PORTS-1:0][NUM_IRQ_SOURCES-1:0] irq;
+  logic        [NUM_PORTS-1:0]       bridge_intx;
+  logic        [NUM_PORTS-1:0]       intx_clear;
+  logic                              err_fwd_drop;
 
-  logic      [15:0]                acknak_limit;
-  logic      [15:0]                replay_limit;
-  logic      [15:0]                updatefc_limit;
+  logic        [NUM_DS_PORTS-1:0]    presence;
+  logic        [NUM_DS_PORTS-1:0]    attn_button;
+  logic        [NUM_DS_PORTS-1:0]    power_fault;
+  logic        [NUM_DS_PORTS-1:0]    power_good;
+
+  logic        [15:0]                acknak_limit;
+  logic        [15:0]                replay_limit;
+  logic        [15:0]                updatefc_limit;
 
   // --------------------------------------------------------------------------
   // Slot inputs
@@ -126,6 +145,7 @@ module gsw_ctrl
   // Resets and link control
   // --------------------------------------------------------------------------
   assign upstream_active = port_status_i[UPSTREAM_PORT].dl_state == DL_ACTIVE;
+  assign internal_bus    = base_route[UPSTREAM_PORT].sec_bus;
 
   for (genvar b = 0; b < NUM_PORTS; b++) begin : g_link
     if (b == UPSTREAM_PORT) begin : g_upstream
@@ -133,8 +153,13 @@ module gsw_ctrl
       assign link_disable[b] = 1'b0;
     end else begin : g_downstream
       assign hot_reset[b]    = !upstream_active || sec_bus_reset[UPSTREAM_PORT];
-      assign link_disable[b] = hot_reset[b] || sec_bus_reset[b] || link_disable_bit[b];
+      assign link_disable[b] = hot_reset[b] || sec_bus_reset[b] || link_disable_bit[b]
+                               || contained[b] || slot_hold[b];
     end
+
+    // A port's virtual wires drop with its link, containment or reset
+    assign intx_clear[b] = port_status_i[b].dl_state != DL_ACTIVE || contained[b]
+                           || hot_reset[b] || sec_bus_reset[b];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -145,8 +170,6 @@ module gsw_ctrl
     end
   end
 
-  // Containment is not implemented yet.
-  assign contained        = '0;
   assign port_contained_o = contained;
 
   always_comb begin
@@ -160,56 +183,182 @@ module gsw_ctrl
   end
 
   // --------------------------------------------------------------------------
-  // Configuration space
+  // Bridges
   // --------------------------------------------------------------------------
   for (genvar b = 0; b < NUM_PORTS; b++) begin : g_bridge
-    logic       slot_presence;
-    logic       slot_button;
-    logic       slot_fault;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The upstream bridge has no slot, so these stay open there.
-    logic       power_en;
-    logic [1:0] attn_ind;
-    logic [1:0] power_ind;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    if (b == UPSTREAM_PORT) begin : g_no_slot
-      assign slot_presence = 1'b0;
-      assign slot_button   = 1'b0;
-      assign slot_fault    = 1'b0;
-    end else begin : g_slot
-      assign slot_presence          = presence[b-1];
-      assign slot_button            = attn_button[b-1];
-      assign slot_fault             = power_fault[b-1];
-      assign slot_power_en_o[b-1]   = power_en;
-      assign slot_attn_ind_o[b-1]   = attn_ind;
-      assign slot_power_ind_o[b-1]  = power_ind;
-    end
+    cap_rd_t aer_rd;
+    cap_rd_t msi_rd;
+    cap_rd_t ds_rd;
 
     gsw_cfg_space #(
       .BRIDGE(b)
     ) u_cfg_space (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .hot_reset_i       (hot_reset[b]),
-      .cfg_wr_i          (engine_wr[b]),
-      .mgmt_wr_i         (mgmt_wr[b]),
-      .cfg_rd_addr_i     (engine_rd_addr),
-      .cfg_rd_data_o     (engine_rd_data[b]),
-      .mgmt_rd_addr_i    (mgmt_rd_addr),
-      .mgmt_rd_data_o    (mgmt_rd_data[b]),
-      .port_status_i     (port_status_i[b]),
-      .slot_presence_i   (slot_presence),
-      .slot_attn_button_i(slot_button),
-      .slot_power_fault_i(slot_fault),
-      .slot_power_en_o   (power_en),
-      .slot_attn_ind_o   (attn_ind),
-      .slot_power_ind_o  (power_ind),
-      .route_o           (route_o[b]),
-      .sec_bus_reset_o   (sec_bus_reset[b]),
-      .link_disable_o    (link_disable_bit[b])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hot_reset_i    (hot_reset[b]),
+      .cfg_wr_i       (engine_wr[b]),
+      .mgmt_wr_i      (mgmt_wr[b]),
+      .cfg_rd_addr_i  (engine_rd_addr),
+      .cfg_rd_data_o  (engine_rd_data[b]),
+      .mgmt_rd_addr_i (mgmt_rd_addr),
+      .mgmt_rd_data_o (mgmt_rd_data[b]),
+      .cap_rd_i       (cap_rd[b]),
+      .port_status_i  (port_status_i[b]),
+      .internal_bus_i (internal_bus),
+      .route_o        (base_route[b]),
+      .ctl_o          (bridge_ctl[b]),
+      .sec_bus_reset_o(sec_bus_reset[b]),
+      .link_disable_o (link_disable_bit[b])
     );
+
+    gsw_aer #(
+      .BRIDGE(b)
+    ) u_aer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hot_reset_i     (hot_reset[b]),
+      .cfg_wr_i        (engine_wr[b]),
+      .mgmt_wr_i       (mgmt_wr[b]),
+      .cfg_rd_addr_i   (engine_rd_addr),
+      .mgmt_rd_addr_i  (mgmt_rd_addr),
+      .rd_o            (aer_rd),
+      .port_err_i      (port_err_i[b]),
+      .dpc_cor_i       (dpc_err_cor[b]),
+      .ctl_i           (bridge_ctl[b]),
+      .report_o        (err_report[b]),
+      .uncor_fatal_o   (uncor_fatal[b]),
+      .uncor_nonfatal_o(uncor_nonfatal[b])
+    );
+
+    gsw_msi #(
+      .BRIDGE(b)
+    ) u_msi (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hot_reset_i   (hot_reset[b]),
+      .cfg_wr_i      (engine_wr[b]),
+      .mgmt_wr_i     (mgmt_wr[b]),
+      .cfg_rd_addr_i (engine_rd_addr),
+      .mgmt_rd_addr_i(mgmt_rd_addr),
+      .rd_o          (msi_rd),
+      .ctl_i         (bridge_ctl[b]),
+      .irq_i         (irq[b]),
+      .req_o         (up_req[UP_SRC_MSI0+b]),
+      .ready_i       (up_ready[UP_SRC_MSI0+b]),
+      .intx_o        (bridge_intx[b])
+    );
+
+    if (b == UPSTREAM_PORT) begin : g_upstream
+      assign ds_rd          = '0;
+      assign acs[b]         = '0;
+      assign contained[b]   = 1'b0;
+      assign cpl_abort[b]   = 1'b0;
+      assign dpc_err_cor[b] = 1'b0;
+      assign slot_hold[b]   = 1'b0;
+      assign irq[b]         = '0;
+    end else begin : g_downstream
+      cap_rd_t acs_rd;
+      cap_rd_t dpc_rd;
+      cap_rd_t slot_rd;
+
+      gsw_acs u_acs (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .hot_reset_i   (hot_reset[b]),
+        .cfg_wr_i      (engine_wr[b]),
+        .mgmt_wr_i     (mgmt_wr[b]),
+        .cfg_rd_addr_i (engine_rd_addr),
+        .mgmt_rd_addr_i(mgmt_rd_addr),
+        .rd_o          (acs_rd),
+        .acs_o         (acs[b])
+      );
+
+      gsw_dpc #(
+        .BRIDGE(b)
+      ) u_dpc (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .hot_reset_i     (hot_reset[b]),
+        .cfg_wr_i        (engine_wr[b]),
+        .mgmt_wr_i       (mgmt_wr[b]),
+        .cfg_rd_addr_i   (engine_rd_addr),
+        .mgmt_rd_addr_i  (mgmt_rd_addr),
+        .rd_o            (dpc_rd),
+        .uncor_fatal_i   (uncor_fatal[b]),
+        .uncor_nonfatal_i(uncor_nonfatal[b]),
+        .rx_msg_i        (err_msg),
+        .port_status_i   (port_status_i[b]),
+        .surprise_down_i (port_err_i[b].surprise_down),
+        .port_empty_i    (port_empty_i[b]),
+        .contained_o     (contained[b]),
+        .cpl_abort_o     (cpl_abort[b]),
+        .irq_o           (irq[b][IRQ_DPC]),
+        .err_cor_o       (dpc_err_cor[b])
+      );
+
+      gsw_hotplug #(
+        .BRIDGE(b)
+      ) u_hotplug (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .hot_reset_i   (hot_reset[b]),
+        .cfg_wr_i      (engine_wr[b]),
+        .mgmt_wr_i     (mgmt_wr[b]),
+        .cfg_rd_addr_i (engine_rd_addr),
+        .mgmt_rd_addr_i(mgmt_rd_addr),
+        .rd_o          (slot_rd),
+        .presence_i    (presence[b-1]),
+        .attn_button_i (attn_button[b-1]),
+        .power_fault_i (power_fault[b-1]),
+        .power_good_i  (power_good[b-1]),
+        .power_en_o    (slot_power_en_o[b-1]),
+        .attn_ind_o    (slot_attn_ind_o[b-1]),
+        .power_ind_o   (slot_power_ind_o[b-1]),
+        .port_status_i (port_status_i[b]),
+        .link_hold_o   (slot_hold[b]),
+        .irq_o         (irq[b][IRQ_HOTPLUG])
+      );
+
+      assign ds_rd = acs_rd | dpc_rd | slot_rd;
+    end
+
+    assign cap_rd[b] = aer_rd | msi_rd | ds_rd;
+
+    always_comb begin
+      route_o[b]                  = base_route[b];
+      route_o[b].acs_src_valid    = acs[b].src_valid;
+      route_o[b].acs_trans_block  = acs[b].trans_block;
+      route_o[b].acs_req_redirect = acs[b].req_redirect;
+      route_o[b].acs_cpl_redirect = acs[b].cpl_redirect;
+      route_o[b].acs_upstream_fwd = acs[b].upstream_fwd;
+    end
   end
+
+  // --------------------------------------------------------------------------
+  // Error messages and INTx aggregation
+  // --------------------------------------------------------------------------
+  gsw_err_msg u_err_msg (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .report_i  (err_report),
+    .ctl_i     (bridge_ctl),
+    .rx_msg_i  (err_msg),
+    .req_o     (up_req[UP_SRC_ERR]),
+    .ready_i   (up_ready[UP_SRC_ERR]),
+    .fwd_drop_o(err_fwd_drop)
+  );
+
+  gsw_intx u_intx (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .msg_i            (intx_msg),
+    .bridge_intx_i    (bridge_intx),
+    .clear_i          (intx_clear),
+    .requester_id_i   (bridge_ctl[UPSTREAM_PORT].bridge_id),
+    .upstream_active_i(upstream_active),
+    .req_o            (up_req[UP_SRC_INTX]),
+    .ready_i          (up_ready[UP_SRC_INTX])
+  );
 
   // --------------------------------------------------------------------------
   // Internal completer and TLP source
@@ -227,8 +376,19 @@ module gsw_ctrl
     .cpl_port_o    (cpl_port),
     .cpl_desc_o    (cpl_desc),
     .cpl_full_i    (cpl_full),
-    .event_o       (int_event)
+    .err_msg_o     (err_msg),
+    .intx_msg_o    (intx_msg),
+    .port_status_i (port_status_i),
+    .cpl_abort_i   (cpl_abort),
+    .pme_req_o     (up_req[UP_SRC_PME]),
+    .pme_ready_i   (up_ready[UP_SRC_PME]),
+    .event_o       (engine_event)
   );
+
+  always_comb begin
+    int_event              = engine_event;
+    int_event.err_fwd_drop = err_fwd_drop;
+  end
 
   gsw_tlp_gen #(
     .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -239,6 +399,8 @@ module gsw_ctrl
     .push_port_i  (cpl_port),
     .push_desc_i  (cpl_desc),
     .full_o       (cpl_full),
+    .up_req_i     (up_req),
+    .up_ready_o   (up_ready),
     .port_status_i(port_status_i),
     .int_tx_o     (int_tx_o),
     .int_tx_pop_i (int_tx_pop_i),
@@ -298,5 +460,6 @@ module gsw_ctrl
                                          int_tx_o[4].valid, int_tx_o[3].valid, int_tx_o[2].valid,
                                          int_tx_o[1].valid, int_tx_o[0].valid})
   `GSW_ASSERT(upstream_never_disabled, !port_cfg_o[UPSTREAM_PORT].link_disable)
+  `GSW_ASSERT(upstream_never_contained, !contained[UPSTREAM_PORT])
 
 endmodule

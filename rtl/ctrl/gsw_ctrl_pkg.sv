@@ -47,6 +47,8 @@ package gsw_ctrl_pkg;
   localparam cfg_addr_t CFG_MSI_ADDR      = 10'h021;
   localparam cfg_addr_t CFG_MSI_ADDR_HI   = 10'h022;
   localparam cfg_addr_t CFG_MSI_DATA      = 10'h023;
+  localparam cfg_addr_t CFG_MSI_MASK      = 10'h024;
+  localparam cfg_addr_t CFG_MSI_PENDING   = 10'h025;
   localparam cfg_addr_t CFG_VC_HDR        = 10'h040;
   localparam cfg_addr_t CFG_VC_CAP1       = 10'h041;
   localparam cfg_addr_t CFG_VC0_CAP       = 10'h044;
@@ -56,10 +58,33 @@ package gsw_ctrl_pkg;
   localparam cfg_addr_t CFG_VC1_CTL       = 10'h048;
   localparam cfg_addr_t CFG_VC1_STS       = 10'h049;
 
+  // Advanced Error Reporting
+  localparam cfg_addr_t CFG_AER_HDR       = 10'h050;
+  localparam cfg_addr_t CFG_AER_UNC_STS   = 10'h051;
+  localparam cfg_addr_t CFG_AER_UNC_MASK  = 10'h052;
+  localparam cfg_addr_t CFG_AER_UNC_SEV   = 10'h053;
+  localparam cfg_addr_t CFG_AER_COR_STS   = 10'h054;
+  localparam cfg_addr_t CFG_AER_COR_MASK  = 10'h055;
+  localparam cfg_addr_t CFG_AER_CAP_CTL   = 10'h056;
+  localparam cfg_addr_t CFG_AER_HDR_LOG0  = 10'h057;
+  localparam cfg_addr_t CFG_AER_HDR_LOG3  = 10'h05A;
+
+  // Access Control Services, downstream bridges only
+  localparam cfg_addr_t CFG_ACS_HDR       = 10'h060;
+  localparam cfg_addr_t CFG_ACS_CAP_CTL   = 10'h061;
+
+  // Downstream Port Containment, downstream bridges only
+  localparam cfg_addr_t CFG_DPC_HDR       = 10'h068;
+  localparam cfg_addr_t CFG_DPC_CAP_CTL   = 10'h069;
+  localparam cfg_addr_t CFG_DPC_STS_SRC   = 10'h06A;
+
   // Capability placement, byte offsets
   localparam logic [7:0]  PCIE_CAP_OFFSET = 8'h40;
   localparam logic [7:0]  MSI_CAP_OFFSET  = 8'h80;
-  localparam logic [11:0] VC_NEXT_OFFSET  = 12'h000;
+  localparam logic [11:0] VC_NEXT_OFFSET  = 12'h140;
+  localparam logic [11:0] AER_OFFSET      = 12'h140;
+  localparam logic [11:0] ACS_OFFSET      = 12'h180;
+  localparam logic [11:0] DPC_OFFSET      = 12'h1A0;
 
   // --------------------------------------------------------------------------
   // Configuration write from the completer or the management window
@@ -70,6 +95,79 @@ package gsw_ctrl_pkg;
     logic [3:0]  be;
     logic [31:0] data;
   } cfg_wr_t;
+
+  // Read data of a capability outside the base image, zero off its addresses
+  typedef struct packed {
+    logic [31:0] cfg;
+    logic [31:0] mgmt;
+  } cap_rd_t;
+
+  // --------------------------------------------------------------------------
+  // Bridge settings used by the error, interrupt and message units
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic        bus_master;
+    logic        serr_en;
+    logic        int_disable;
+    logic        bctl_serr;
+    logic        cor_en;
+    logic        nonfatal_en;
+    logic        fatal_en;
+    logic        ur_en;
+    logic [15:0] bridge_id;
+  } bridge_ctl_t;
+
+  // --------------------------------------------------------------------------
+  // Messages between the control units
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    SEV_COR      = 2'd0,
+    SEV_NONFATAL = 2'd1,
+    SEV_FATAL    = 2'd2
+  } err_sev_e;
+
+  // ERR_COR, ERR_NONFATAL or ERR_FATAL received on a port
+  typedef struct packed {
+    logic        valid;
+    port_id_t    src;
+    err_sev_e    severity;
+    logic [15:0] requester_id;
+  } err_msg_t;
+
+  // Assert_INTx or Deassert_INTx received on a port
+  typedef struct packed {
+    logic       valid;
+    port_id_t   src;
+    logic [1:0] wire_num;
+    logic       level;
+  } intx_msg_t;
+
+  // A TLP that a control unit asks the internal TLP source to send upstream
+  typedef struct packed {
+    logic      valid;
+    tlp_desc_t desc;
+  } msg_req_t;
+
+  // Upstream requesters of the internal TLP source, one MSI writer a bridge
+  localparam int unsigned UP_SRC_ERR     = 0;
+  localparam int unsigned UP_SRC_PME     = 1;
+  localparam int unsigned UP_SRC_INTX    = 2;
+  localparam int unsigned UP_SRC_MSI0    = 3;
+  localparam int unsigned NUM_UP_SOURCES = UP_SRC_MSI0 + NUM_PORTS;
+
+  // ACS controls of one downstream bridge
+  typedef struct packed {
+    logic src_valid;
+    logic trans_block;
+    logic req_redirect;
+    logic cpl_redirect;
+    logic upstream_fwd;
+  } acs_ctl_t;
+
+  // Interrupt sources of one bridge, each a level
+  localparam int unsigned NUM_IRQ_SOURCES = 2;
+  localparam int unsigned IRQ_HOTPLUG     = 0;
+  localparam int unsigned IRQ_DPC         = 1;
 
   // --------------------------------------------------------------------------
   // Writable state of one bridge
@@ -116,29 +214,6 @@ package gsw_ctrl_pkg;
     logic        extended_synch;
     logic [3:0]  target_speed;
 
-    // Slot control
-    logic        slot_button_en;
-    logic        slot_fault_en;
-    logic        slot_presence_en;
-    logic        slot_hp_int_en;
-    logic [1:0]  slot_attn_ind;
-    logic [1:0]  slot_power_ind;
-    logic        slot_power_off;
-    logic        slot_dll_en;
-
-    // Slot status, RW1C
-    logic        slot_button;
-    logic        slot_fault;
-    logic        slot_presence_chg;
-    logic        slot_dll_chg;
-
-    // MSI
-    logic        msi_enable;
-    logic [2:0]  msi_mme;
-    logic [29:0] msi_addr;
-    logic [31:0] msi_addr_hi;
-    logic [15:0] msi_data;
-
     // VC resources, TC7..TC1
     logic [6:0]  vc0_tc_map;
     logic [6:0]  vc1_tc_map;
@@ -152,8 +227,6 @@ package gsw_ctrl_pkg;
     dev_no_snoop_en: 1'b1,
     dev_mrrs:        3'd2,
     target_speed:    4'd4,
-    slot_attn_ind:   2'b11,
-    slot_power_ind:  2'b11,
     vc0_tc_map:      7'h7F,
     default:         '0
   };
@@ -228,6 +301,7 @@ package gsw_ctrl_pkg;
     logic msg_intx;
     logic msg_err;
     logic msg_other;
+    logic err_fwd_drop;
   } int_event_t;
 
   // --------------------------------------------------------------------------

@@ -7,6 +7,7 @@
 module gsw_tlp_gen
   import gsw_pkg::*;
   import gsw_cfg_pkg::*;
+  import gsw_ctrl_pkg::*;
 #(
   parameter int unsigned QUEUE_DEPTH = 4,
   localparam int unsigned DROP_W     = $clog2(NUM_PORTS * (QUEUE_DEPTH + 1) + 1)
@@ -20,6 +21,10 @@ module gsw_tlp_gen
   input  tlp_desc_t                     push_desc_i,
   output logic [NUM_PORTS-1:0]          full_o,
 
+  // Requests to send upstream
+  input  msg_req_t [NUM_UP_SOURCES-1:0] up_req_i,
+  output logic [NUM_UP_SOURCES-1:0]     up_ready_o,
+
   // Port state
   input  port_status_t [NUM_PORTS-1:0]  port_status_i,
 
@@ -32,6 +37,8 @@ module gsw_tlp_gen
 );
 
   localparam int unsigned CNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  assign up_ready_o = '0;
 
   logic [NUM_PORTS-1:0]            flush;
   logic [NUM_PORTS-1:0]            flush_q;
