@@ -1,5 +1,5 @@
 // ============================================================================
-// gsw_cfg_engine.sv : internal completer
+// gsw_cfg_engine.sv : internal completer and message handling
 // ============================================================================
 
 `include "gsw_assert.svh"
@@ -10,48 +10,58 @@ module gsw_cfg_engine
   import gsw_cfg_pkg::*;
   import gsw_ctrl_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
 
   // Requests from the buffer slice
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Broadcast barriers are used once broadcast forwarding is added.
-  input  int_rx_t                       int_rx_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                          int_rx_ready_o,
+  input  int_rx_t                               int_rx_i,
+  output logic                                  int_rx_ready_o,
 
   // Bus numbers
-  input  route_table_t                  route_i,
+  input  route_table_t                          route_i,
 
   // Configuration space of the bridges
-  output cfg_addr_t                     cfg_rd_addr_o,
-  input  logic [NUM_PORTS-1:0][31:0]    cfg_rd_data_i,
-  output cfg_wr_t [NUM_PORTS-1:0]       cfg_wr_o,
+  output cfg_addr_t                             cfg_rd_addr_o,
+  input  logic [NUM_PORTS-1:0][31:0]            cfg_rd_data_i,
+  output cfg_wr_t [NUM_PORTS-1:0]               cfg_wr_o,
 
-  // Completions to the internal TLP source
-  output logic                          cpl_push_o,
-  output port_id_t                      cpl_port_o,
-  output tlp_desc_t                     cpl_desc_o,
-  input  logic [NUM_PORTS-1:0]          cpl_full_i,
+  // Completions and broadcast copies to the internal TLP source
+  output logic [NUM_PORTS-1:0]                  push_o,
+  output tlp_desc_t                             push_desc_o,
+  output logic                                  push_barrier_valid_o,
+  output order_cnt_t [NUM_PORTS-1:0]            push_barrier_o,
+  input  logic [NUM_PORTS-1:0]                  push_full_i,
+  input  logic [NUM_PORTS-1:0]                  push_active_i,
 
   // Messages for the error, interrupt and containment units
-  output err_msg_t                      err_msg_o,
-  output intx_msg_t                     intx_msg_o,
-  input  port_status_t [NUM_PORTS-1:0]  port_status_i,
-  input  logic [NUM_PORTS-1:0]          cpl_abort_i,
-  output msg_req_t                      pme_req_o,
-  input  logic                          pme_ready_i,
+  output err_msg_t                              err_msg_o,
+  output intx_msg_t                             intx_msg_o,
+  input  port_status_t [NUM_PORTS-1:0]          port_status_i,
+  input  logic [NUM_PORTS-1:0]                  cpl_abort_i,
+  output msg_req_t                              pme_req_o,
+  input  logic                                  pme_ready_i,
 
   // Events for the counters
-  output int_event_t                    event_o
+  output int_event_t                            event_o
 );
 
-  assign err_msg_o  = '0;
-  assign intx_msg_o = '0;
-  assign pme_req_o  = '0;
-
-
   localparam int unsigned NUM_INTERNAL_DEVICES = NUM_DS_PORTS;
+
+  localparam logic [NUM_PORTS-1:0] DS_MASK = ~(NUM_PORTS'(1) << UPSTREAM_PORT);
+
+  // Message codes
+  localparam logic [7:0] CODE_UNLOCK          = 8'h00;
+  localparam logic [7:0] CODE_PME_TURN_OFF    = 8'h19;
+  localparam logic [7:0] CODE_PME_TO_ACK      = 8'h1B;
+  localparam logic [7:0] CODE_ERR_COR         = 8'h30;
+  localparam logic [7:0] CODE_ERR_NONFATAL    = 8'h31;
+  localparam logic [7:0] CODE_ERR_FATAL       = 8'h33;
+  localparam logic [7:0] CODE_SLOT_POWER      = 8'h50;
+  localparam logic [7:0] CODE_VENDOR_TYPE0    = 8'h7E;
+  localparam logic [7:0] CODE_VENDOR_TYPE1    = 8'h7F;
+  localparam logic [4:0] CODE_INTX_PREFIX     = 5'b00100;
+
+  localparam logic [4:0] TYPE_MSG_GATHER      = {TYPE_MSG_PREFIX, MSG_ROUTE_GATHER};
 
   // --------------------------------------------------------------------------
   // Request stage
@@ -63,15 +73,16 @@ module gsw_cfg_engine
   /* verilator lint_on UNUSEDSIGNAL */
   port_id_t    s1_src_q;
   int_reason_e s1_reason_q;
+  order_cnt_t [NUM_PORTS-1:0] s1_barrier_q;
 
   logic        s1_fire;
   logic        s2_valid_q;
-  port_id_t    s2_port_q;
   logic        s2_ready;
+  logic        s2_accept;
 
   logic        alive_q;
 
-  assign s2_ready       = !s2_valid_q || !cpl_full_i[s2_port_q];
+  assign s2_ready       = !s2_valid_q || s2_accept;
   assign s1_fire        = s1_valid_q && s2_ready;
   assign int_rx_ready_o = alive_q && (!s1_valid_q || s2_ready);
 
@@ -94,9 +105,10 @@ module gsw_cfg_engine
 
   always_ff @(posedge clk_i) begin
     if (int_rx_i.valid && int_rx_ready_o) begin
-      s1_desc_q   <= int_rx_i.desc;
-      s1_src_q    <= int_rx_i.src;
-      s1_reason_q <= int_rx_i.reason;
+      s1_desc_q    <= int_rx_i.desc;
+      s1_src_q     <= int_rx_i.src;
+      s1_reason_q  <= int_rx_i.reason;
+      s1_barrier_q <= int_rx_i.bcast_barrier;
     end
   end
 
@@ -110,11 +122,13 @@ module gsw_cfg_engine
   cfg_dw2_t cfg_dw2;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [7:0] msg_code;
+  logic [2:0] msg_route;
 
-  assign dw0      = hdr_dw0_t'(s1_desc_q.dws[0]);
-  assign dw1      = req_dw1_t'(s1_desc_q.dws[1]);
-  assign cfg_dw2  = cfg_dw2_t'(s1_desc_q.dws[2]);
-  assign msg_code = s1_desc_q.dws[1][7:0];
+  assign dw0       = hdr_dw0_t'(s1_desc_q.dws[0]);
+  assign dw1       = req_dw1_t'(s1_desc_q.dws[1]);
+  assign cfg_dw2   = cfg_dw2_t'(s1_desc_q.dws[2]);
+  assign msg_code  = s1_desc_q.dws[1][7:0];
+  assign msg_route = dw0.tlp_type[2:0];
 
   logic is_request;
   logic is_nonposted;
@@ -125,6 +139,7 @@ module gsw_cfg_engine
   logic is_cfg0;
   logic is_write;
   logic is_poisoned;
+  logic from_upstream;
 
   assign is_request    = s1_reason_q == INT_REQUEST;
   assign is_nonposted  = s1_desc_q.cls == CLASS_NP;
@@ -135,6 +150,7 @@ module gsw_cfg_engine
   assign is_cfg        = is_cfg0 || dw0.tlp_type == TYPE_CFG1;
   assign is_write      = fmt_has_data(dw0.fmt);
   assign is_poisoned   = dw0.ep || s1_desc_q.poisoned;
+  assign from_upstream = s1_src_q == port_id_t'(UPSTREAM_PORT);
 
   // Configuration target
   logic [7:0] internal_bus;
@@ -151,13 +167,71 @@ module gsw_cfg_engine
   assign on_internal_bus    = internal_bus_valid && cfg_dw2.bus == internal_bus;
 
   // A poisoned configuration write is not applied and completes with UR
-  assign cfg_access   = is_request && is_cfg && s1_src_q == port_id_t'(UPSTREAM_PORT)
+  assign cfg_access   = is_request && is_cfg && from_upstream && !s1_desc_q.abort
                         && cfg_dw2.function_num == 3'd0 && !(is_write && is_poisoned);
   assign hit_upstream = cfg_access && is_cfg0 && !on_internal_bus;
   assign hit_internal = cfg_access && on_internal_bus
                         && cfg_dw2.device < 5'(NUM_INTERNAL_DEVICES);
   assign cfg_hit      = hit_upstream || hit_internal;
   assign target       = hit_upstream ? port_id_t'(UPSTREAM_PORT) : port_id_t'(cfg_dw2.device + 5'd1);
+
+  // --------------------------------------------------------------------------
+  // Message classes
+  // --------------------------------------------------------------------------
+  logic msg_req;
+  logic code_vendor;
+  logic code_err;
+  logic code_intx;
+  logic tc_rule_broken;
+  logic take_bcast;
+  logic take_err;
+  logic take_intx;
+  logic take_pme_ack;
+  logic take_other;
+  logic take_drop;
+
+  assign msg_req     = is_request && is_posted && is_msg;
+  assign code_vendor = msg_code == CODE_VENDOR_TYPE0 || msg_code == CODE_VENDOR_TYPE1;
+  assign code_err    = msg_code == CODE_ERR_COR || msg_code == CODE_ERR_NONFATAL
+                       || msg_code == CODE_ERR_FATAL;
+  assign code_intx   = msg_code[7:3] == CODE_INTX_PREFIX;
+
+  // Every message other than a vendor-defined one must use TC0. Broadcast
+  // copies carry a VC0 barrier only, so vendor-defined broadcasts need TC0 too.
+  assign tc_rule_broken = dw0.tc != 3'd0 && !(code_vendor && msg_route != MSG_ROUTE_BCAST);
+
+  // Rows of the message table, first match wins
+  always_comb begin
+    take_bcast   = 1'b0;
+    take_err     = 1'b0;
+    take_intx    = 1'b0;
+    take_pme_ack = 1'b0;
+    take_other   = 1'b0;
+    take_drop    = 1'b0;
+
+    if (tc_rule_broken) begin
+      take_drop = 1'b1;
+    end else if (msg_route == MSG_ROUTE_BCAST && from_upstream && is_write) begin
+      take_drop = 1'b1;
+    end else if (msg_route == MSG_ROUTE_BCAST && from_upstream
+                 && (msg_code == CODE_PME_TURN_OFF || msg_code == CODE_UNLOCK || code_vendor)) begin
+      take_bcast = 1'b1;
+    end else if (code_err && msg_route == MSG_ROUTE_RC && !from_upstream) begin
+      take_err = 1'b1;
+    end else if (code_intx && msg_route == MSG_ROUTE_LOCAL && !from_upstream) begin
+      take_intx = 1'b1;
+    end else if (msg_code == CODE_PME_TO_ACK && msg_route == MSG_ROUTE_GATHER
+                 && !from_upstream) begin
+      take_pme_ack = 1'b1;
+    end else if (msg_code == CODE_SLOT_POWER && msg_route == MSG_ROUTE_LOCAL
+                 && from_upstream) begin
+      take_other = 1'b1;
+    end else if (msg_code == CODE_VENDOR_TYPE1) begin
+      take_other = 1'b1;
+    end else begin
+      take_drop = 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Configuration access
@@ -248,16 +322,39 @@ module gsw_cfg_engine
     end
   end
 
+  // Completion status
+  logic     flushed_dest;
+  port_id_t flushed_port;
+  logic     flushed_abort;
+
+  assign flushed_dest  = s1_reason_q == INT_FLUSHED
+                         && s1_desc_q.dest != dest_id_t'(INTERNAL_DEST);
+  assign flushed_port  = s1_desc_q.dest[PORT_W-1:0];
+  assign flushed_abort = flushed_dest && cpl_abort_i[flushed_port];
+
+  always_comb begin
+    if (s1_desc_q.abort) begin
+      cpl_status = CPL_CA;
+    end else if (cfg_hit) begin
+      cpl_status = CPL_SC;
+    end else if (flushed_abort) begin
+      cpl_status = CPL_CA;
+    end else begin
+      cpl_status = CPL_UR;
+    end
+  end
+
   assign completer_id = bridge_id(cfg_hit ? target : s1_src_q,
                                   route_i[UPSTREAM_PORT].pri_bus, internal_bus);
   assign with_data    = cfg_hit && !is_write;
-  assign cpl_status   = cfg_hit ? CPL_SC : CPL_UR;
 
-  hdr_dw0_t cpl_dw0;
-  cpl_dw1_t cpl_dw1;
-  cpl_dw2_t cpl_dw2;
+  tlp_desc_t cpl_desc;
 
   always_comb begin
+    hdr_dw0_t cpl_dw0;
+    cpl_dw1_t cpl_dw1;
+    cpl_dw2_t cpl_dw2;
+
     cpl_dw0          = '0;
     cpl_dw0.fmt      = with_data ? FMT_3DW_DATA : FMT_3DW_NODATA;
     cpl_dw0.tlp_type = is_locked ? TYPE_CPL_LK : TYPE_CPL;
@@ -278,24 +375,55 @@ module gsw_cfg_engine
     cpl_dw2.tag          = dw1.tag;
     cpl_dw2.reserved     = 1'b0;
     cpl_dw2.lower_addr   = lower_addr;
+
+    cpl_desc              = '0;
+    cpl_desc.dws[0]       = cpl_dw0;
+    cpl_desc.dws[1]       = cpl_dw1;
+    cpl_desc.dws[2]       = cpl_dw2;
+    cpl_desc.dws[3]       = with_data ? swap_bytes(cfg_rd_data_i[target]) : '0;
+    cpl_desc.dest         = dest_id_t'(s1_src_q);
+    cpl_desc.cls          = CLASS_CPL;
+    cpl_desc.pay_dw       = pay_dw_t'(with_data);
+    cpl_desc.data_credits = tlp_credit_t'(with_data);
+    cpl_desc.inline_data  = with_data;
+    cpl_desc.relaxed      = dw0.ro;
+    cpl_desc.id_ordered   = dw0.ido;
+    cpl_desc.order_id     = completer_id;
+  end
+
+  // Broadcast copy, header as received and sent on VC0
+  tlp_desc_t copy_desc;
+
+  always_comb begin
+    copy_desc              = '0;
+    copy_desc.dws          = s1_desc_q.dws;
+    copy_desc.cls          = CLASS_P;
+    copy_desc.order_id     = dw1.requester_id;
+    copy_desc.poisoned     = s1_desc_q.poisoned;
   end
 
   // --------------------------------------------------------------------------
-  // Completion stage
+  // Push stage
   // --------------------------------------------------------------------------
-  hdr_dw0_t    s2_dw0_q;
-  cpl_dw1_t    s2_dw1_q;
-  cpl_dw2_t    s2_dw2_q;
-  logic        s2_data_q;
-  logic [31:0] s2_rd_data_q;
+  logic                       s2_copy_q;
+  logic                       s2_pme_q;
+  port_id_t                   s2_port_q;
+  tlp_desc_t                  s2_desc_q;
+  order_cnt_t [NUM_PORTS-1:0] s2_barrier_q;
+  logic [NUM_PORTS-1:0]       push_mask;
+  logic [NUM_PORTS-1:0]       copy_skip;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
+      s2_copy_q  <= 1'b0;
+      s2_pme_q   <= 1'b0;
       s2_port_q  <= '0;
     end else if (s2_ready) begin
-      s2_valid_q <= s1_fire && is_nonposted;
+      s2_valid_q <= s1_fire && (is_nonposted || (msg_req && take_bcast));
       if (s1_fire) begin
+        s2_copy_q <= !is_nonposted;
+        s2_pme_q  <= !is_nonposted && msg_code == CODE_PME_TURN_OFF;
         s2_port_q <= s1_src_q;
       end
     end
@@ -303,58 +431,159 @@ module gsw_cfg_engine
 
   always_ff @(posedge clk_i) begin
     if (s1_fire) begin
-      s2_dw0_q     <= cpl_dw0;
-      s2_dw1_q     <= cpl_dw1;
-      s2_dw2_q     <= cpl_dw2;
-      s2_data_q    <= with_data;
-      s2_rd_data_q <= cfg_rd_data_i[target];
+      s2_desc_q    <= is_nonposted ? cpl_desc : copy_desc;
+      s2_barrier_q <= s1_barrier_q;
     end
   end
 
-  assign cpl_push_o = s2_valid_q && !cpl_full_i[s2_port_q];
-  assign cpl_port_o = s2_port_q;
+  // All copies of a message go in one cycle, once every queue has room
+  always_comb begin
+    if (s2_copy_q) begin
+      push_mask = DS_MASK & push_active_i;
+    end else begin
+      push_mask = NUM_PORTS'(1) << s2_port_q;
+    end
+  end
+
+  assign copy_skip = DS_MASK & ~push_active_i;
+  assign s2_accept = s2_valid_q && (push_mask & push_full_i) == '0;
+
+  assign push_o               = s2_accept ? push_mask : '0;
+  assign push_desc_o          = s2_desc_q;
+  assign push_barrier_valid_o = s2_copy_q;
+  assign push_barrier_o       = s2_barrier_q;
+
+  // --------------------------------------------------------------------------
+  // Error and INTx messages
+  // --------------------------------------------------------------------------
+  err_msg_t  err_msg_q;
+  intx_msg_t intx_msg_q;
+  err_sev_e  severity;
 
   always_comb begin
-    cpl_desc_o              = '0;
-    cpl_desc_o.dws[0]       = s2_dw0_q;
-    cpl_desc_o.dws[1]       = s2_dw1_q;
-    cpl_desc_o.dws[2]       = s2_dw2_q;
-    cpl_desc_o.dws[3]       = s2_data_q ? swap_bytes(s2_rd_data_q) : '0;
-    cpl_desc_o.dest         = dest_id_t'(s2_port_q);
-    cpl_desc_o.vc           = '0;
-    cpl_desc_o.egr_vc       = '0;
-    cpl_desc_o.cls          = CLASS_CPL;
-    cpl_desc_o.pay_dw       = pay_dw_t'(s2_data_q);
-    cpl_desc_o.data_credits = tlp_credit_t'(s2_data_q);
-    cpl_desc_o.inline_data  = s2_data_q;
-    cpl_desc_o.relaxed      = s2_dw0_q.ro;
-    cpl_desc_o.id_ordered   = s2_dw0_q.ido;
-    cpl_desc_o.order_id     = s2_dw1_q.completer_id;
+    unique case (msg_code)
+      CODE_ERR_FATAL:    severity = SEV_FATAL;
+      CODE_ERR_NONFATAL: severity = SEV_NONFATAL;
+      default:           severity = SEV_COR;
+    endcase
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_msg_q  <= '0;
+      intx_msg_q <= '0;
+    end else begin
+      err_msg_q.valid        <= s1_fire && msg_req && take_err;
+      err_msg_q.src          <= s1_src_q;
+      err_msg_q.severity     <= severity;
+      err_msg_q.requester_id <= dw1.requester_id;
+      intx_msg_q.valid       <= s1_fire && msg_req && take_intx;
+      intx_msg_q.src         <= s1_src_q;
+      intx_msg_q.wire_num    <= msg_code[1:0];
+      intx_msg_q.level       <= !msg_code[2];
+    end
+  end
+
+  assign err_msg_o  = err_msg_q;
+  assign intx_msg_o = intx_msg_q;
+
+  // --------------------------------------------------------------------------
+  // PME_TO_Ack gathering
+  // --------------------------------------------------------------------------
+  logic                 gather_q;
+  logic [NUM_PORTS-1:0] pme_wait_q;
+  logic [NUM_PORTS-1:0] port_active;
+  logic [NUM_PORTS-1:0] ack_seen;
+  logic                 turn_off_sent;
+  logic                 gather_done;
+  logic                 pme_req_q;
+  tlp_desc_t            pme_desc_q;
+  tlp_desc_t            pme_desc;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_active[p] = port_status_i[p].dl_state == DL_ACTIVE;
+    end
+  end
+
+  assign ack_seen      = (s1_fire && msg_req && take_pme_ack) ? NUM_PORTS'(1) << s1_src_q : '0;
+  assign turn_off_sent = s2_accept && s2_copy_q && s2_pme_q;
+  assign gather_done   = port_active[UPSTREAM_PORT] && !turn_off_sent && gather_q
+                         && pme_wait_q == '0 && !pme_req_q;
+
+  always_comb begin
+    hdr_dw0_t ack_dw0;
+    req_dw1_t ack_dw1;
+
+    ack_dw0          = '0;
+    ack_dw0.fmt      = FMT_4DW_NODATA;
+    ack_dw0.tlp_type = TYPE_MSG_GATHER;
+
+    ack_dw1              = '0;
+    ack_dw1.requester_id = {route_i[UPSTREAM_PORT].pri_bus, 8'h00};
+    ack_dw1.first_be     = CODE_PME_TO_ACK[3:0];
+    ack_dw1.last_be      = CODE_PME_TO_ACK[7:4];
+
+    pme_desc          = '0;
+    pme_desc.dws[0]   = ack_dw0;
+    pme_desc.dws[1]   = ack_dw1;
+    pme_desc.dest     = dest_id_t'(UPSTREAM_PORT);
+    pme_desc.cls      = CLASS_P;
+    pme_desc.order_id = ack_dw1.requester_id;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_q   <= 1'b0;
+      pme_wait_q <= '0;
+      pme_req_q  <= 1'b0;
+      pme_desc_q <= '0;
+    end else begin
+      if (!port_active[UPSTREAM_PORT]) begin
+        gather_q   <= 1'b0;
+        pme_wait_q <= '0;
+      end else if (turn_off_sent) begin
+        gather_q   <= 1'b1;
+        pme_wait_q <= push_mask;
+      end else begin
+        pme_wait_q <= pme_wait_q & ~ack_seen & port_active;
+        if (gather_done) begin
+          gather_q <= 1'b0;
+        end
+      end
+
+      if (pme_req_q && pme_ready_i) begin
+        pme_req_q <= 1'b0;
+      end else if (gather_done) begin
+        pme_req_q  <= 1'b1;
+        pme_desc_q <= pme_desc;
+      end
+    end
+  end
+
+  assign pme_req_o.valid = pme_req_q;
+  assign pme_req_o.desc  = pme_desc_q;
 
   // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
   logic msg_counted;
-  logic msg_bcast;
-  logic msg_intx;
-  logic msg_err;
 
-  assign msg_counted = s1_fire && is_posted && is_msg && is_request;
-  assign msg_bcast   = dw0.tlp_type[2:0] == MSG_ROUTE_BCAST;
-  assign msg_intx    = msg_code[7:3] == 5'b00100;
-  assign msg_err     = msg_code == 8'h30 || msg_code == 8'h31 || msg_code == 8'h33;
+  assign msg_counted = s1_fire && msg_req;
 
   always_comb begin
     event_o             = '0;
-    event_o.cfg_cpl     = s1_fire && is_nonposted && cfg_hit;
-    event_o.ur_cpl      = s1_fire && is_nonposted && !cfg_hit;
-    event_o.posted_drop = s1_fire && is_posted && !(is_msg && is_request);
+    event_o.cfg_cpl     = s1_fire && is_nonposted && cpl_status == CPL_SC;
+    event_o.ur_cpl      = s1_fire && is_nonposted && cpl_status == CPL_UR;
+    event_o.ca_cpl      = s1_fire && is_nonposted && cpl_status == CPL_CA;
+    event_o.posted_drop = s1_fire && is_posted && !msg_req;
     event_o.cpl_drop    = s1_fire && is_completion;
-    event_o.msg_bcast   = msg_counted && msg_bcast;
-    event_o.msg_intx    = msg_counted && !msg_bcast && msg_intx;
-    event_o.msg_err     = msg_counted && !msg_bcast && msg_err;
-    event_o.msg_other   = msg_counted && !msg_bcast && !msg_intx && !msg_err;
+    event_o.msg_bcast   = msg_counted && take_bcast;
+    event_o.msg_intx    = msg_counted && take_intx;
+    event_o.msg_err     = msg_counted && take_err;
+    event_o.msg_other   = msg_counted && (take_other || take_pme_ack);
+    event_o.msg_drop    = msg_counted && take_drop;
+    event_o.bcast_skip  = (s2_accept && s2_copy_q) ? PORT_W'($countones(copy_skip)) : '0;
   end
 
   // --------------------------------------------------------------------------
@@ -368,13 +597,27 @@ module gsw_cfg_engine
   `GSW_ASSERT(one_cfg_write, $onehot0({cfg_wr_o[7].valid, cfg_wr_o[6].valid, cfg_wr_o[5].valid,
                                        cfg_wr_o[4].valid, cfg_wr_o[3].valid, cfg_wr_o[2].valid,
                                        cfg_wr_o[1].valid, cfg_wr_o[0].valid}))
-  `GSW_ASSERT(push_has_room, !cpl_push_o || !cpl_full_i[cpl_port_o])
-  `GSW_ASSERT(s2_hold, s2_valid_q && !cpl_push_o |=> s2_valid_q && $stable(s2_port_q))
+  `GSW_ASSERT(one_message_row, $onehot({take_bcast, take_err, take_intx, take_pme_ack,
+                                        take_other, take_drop}))
+  `GSW_ASSERT(push_has_room, (push_o & push_full_i) == '0)
+  `GSW_ASSERT(copy_downstream_only, !s2_copy_q || !push_o[UPSTREAM_PORT])
+  `GSW_ASSERT(cpl_onehot, !s2_valid_q || s2_copy_q || $onehot(push_mask))
+  `GSW_ASSERT(s2_hold, s2_valid_q && !s2_accept |=>
+              s2_valid_q && $stable(s2_port_q) && $stable(s2_copy_q) && $stable(s2_desc_q))
+  `GSW_ASSERT(pme_req_hold, pme_req_o.valid && !pme_ready_i |=>
+              pme_req_o.valid && $stable(pme_req_o.desc))
+  `GSW_ASSERT(wait_within_set, !gather_q || (pme_wait_q & ~DS_MASK) == '0)
 
   `GSW_COVER(cover_cfg_read, event_o.cfg_cpl && !is_write)
   `GSW_COVER(cover_cfg_write, event_o.cfg_cpl && is_write)
   `GSW_COVER(cover_ur, event_o.ur_cpl)
+  `GSW_COVER(cover_ca_abort, event_o.ca_cpl && s1_desc_q.abort)
+  `GSW_COVER(cover_ca_flushed, event_o.ca_cpl && flushed_abort)
   `GSW_COVER(cover_queue_stall, s1_valid_q && !s2_ready)
+  `GSW_COVER(cover_copy_stall, s2_valid_q && s2_copy_q && !s2_accept)
+  `GSW_COVER(cover_copy_skip, event_o.bcast_skip != '0)
+  `GSW_COVER(cover_second_turn_off, turn_off_sent && gather_q)
+  `GSW_COVER(cover_pme_ack_up, pme_req_o.valid && pme_ready_i)
   `GSW_COVER(cover_back_to_back, s1_fire && int_rx_i.valid && int_rx_ready_o)
 
 endmodule

@@ -98,11 +98,15 @@ module gsw_ctrl
   logic                              upstream_active;
   logic        [7:0]                 internal_bus;
 
-  logic                              cpl_push;
-  port_id_t                          cpl_port;
-  tlp_desc_t                         cpl_desc;
-  logic        [NUM_PORTS-1:0]       cpl_full;
+  logic        [NUM_PORTS-1:0]       int_push;
+  tlp_desc_t                         int_push_desc;
+  logic                              int_push_barrier_valid;
+  order_cnt_t  [NUM_PORTS-1:0]       int_push_barrier;
+  logic        [NUM_PORTS-1:0]       int_push_full;
+  logic        [NUM_PORTS-1:0]       int_push_active;
   logic        [DROP_W-1:0]          int_drop;
+  logic        [DROP_W-1:0]          int_copy_drop;
+  logic        [DROP_W-1:0]          int_up_drop;
   int_event_t                        engine_event;
   int_event_t                        int_event;
 
@@ -364,25 +368,27 @@ module gsw_ctrl
   // Internal completer and TLP source
   // --------------------------------------------------------------------------
   gsw_cfg_engine u_cfg_engine (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .int_rx_i      (int_rx_i),
-    .int_rx_ready_o(int_rx_ready_o),
-    .route_i       (route_o),
-    .cfg_rd_addr_o (engine_rd_addr),
-    .cfg_rd_data_i (engine_rd_data),
-    .cfg_wr_o      (engine_wr),
-    .cpl_push_o    (cpl_push),
-    .cpl_port_o    (cpl_port),
-    .cpl_desc_o    (cpl_desc),
-    .cpl_full_i    (cpl_full),
-    .err_msg_o     (err_msg),
-    .intx_msg_o    (intx_msg),
-    .port_status_i (port_status_i),
-    .cpl_abort_i   (cpl_abort),
-    .pme_req_o     (up_req[UP_SRC_PME]),
-    .pme_ready_i   (up_ready[UP_SRC_PME]),
-    .event_o       (engine_event)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .int_rx_i            (int_rx_i),
+    .int_rx_ready_o      (int_rx_ready_o),
+    .route_i             (route_o),
+    .cfg_rd_addr_o       (engine_rd_addr),
+    .cfg_rd_data_i       (engine_rd_data),
+    .cfg_wr_o            (engine_wr),
+    .push_o              (int_push),
+    .push_desc_o         (int_push_desc),
+    .push_barrier_valid_o(int_push_barrier_valid),
+    .push_barrier_o      (int_push_barrier),
+    .push_full_i         (int_push_full),
+    .push_active_i       (int_push_active),
+    .err_msg_o           (err_msg),
+    .intx_msg_o          (intx_msg),
+    .port_status_i       (port_status_i),
+    .cpl_abort_i         (cpl_abort),
+    .pme_req_o           (up_req[UP_SRC_PME]),
+    .pme_ready_i         (up_ready[UP_SRC_PME]),
+    .event_o             (engine_event)
   );
 
   always_comb begin
@@ -393,18 +399,22 @@ module gsw_ctrl
   gsw_tlp_gen #(
     .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_tlp_gen (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_i       (cpl_push),
-    .push_port_i  (cpl_port),
-    .push_desc_i  (cpl_desc),
-    .full_o       (cpl_full),
-    .up_req_i     (up_req),
-    .up_ready_o   (up_ready),
-    .port_status_i(port_status_i),
-    .int_tx_o     (int_tx_o),
-    .int_tx_pop_i (int_tx_pop_i),
-    .drop_count_o (int_drop)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .push_i              (int_push),
+    .push_desc_i         (int_push_desc),
+    .push_barrier_valid_i(int_push_barrier_valid),
+    .push_barrier_i      (int_push_barrier),
+    .full_o              (int_push_full),
+    .active_o            (int_push_active),
+    .up_req_i            (up_req),
+    .up_ready_o          (up_ready),
+    .port_status_i       (port_status_i),
+    .int_tx_o            (int_tx_o),
+    .int_tx_pop_i        (int_tx_pop_i),
+    .cpl_drop_o          (int_drop),
+    .copy_drop_o         (int_copy_drop),
+    .up_drop_o           (int_up_drop)
   );
 
   // --------------------------------------------------------------------------
@@ -446,6 +456,8 @@ module gsw_ctrl
     .core_count_i      (core_count_i),
     .int_event_i       (int_event),
     .int_drop_i        (int_drop),
+    .int_copy_drop_i   (int_copy_drop),
+    .int_up_drop_i     (int_up_drop),
     .acknak_limit_o    (acknak_limit),
     .replay_limit_o    (replay_limit),
     .updatefc_limit_o  (updatefc_limit),

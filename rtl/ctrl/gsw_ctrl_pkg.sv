@@ -278,15 +278,20 @@ package gsw_ctrl_pkg;
   localparam int unsigned PCNT_CPL_DROP    = 15;
   localparam int unsigned PCNT_WRITE_WAIT  = 16;
 
-  localparam int unsigned NUM_INT_COUNTERS = 8;
-  localparam int unsigned ICNT_CFG_CPL     = 0;
-  localparam int unsigned ICNT_UR_CPL      = 1;
-  localparam int unsigned ICNT_POSTED_DROP = 2;
-  localparam int unsigned ICNT_CPL_DROP    = 3;
-  localparam int unsigned ICNT_MSG_BCAST   = 4;
-  localparam int unsigned ICNT_MSG_INTX    = 5;
-  localparam int unsigned ICNT_MSG_ERR     = 6;
-  localparam int unsigned ICNT_MSG_OTHER   = 7;
+  localparam int unsigned NUM_INT_COUNTERS  = 13;
+  localparam int unsigned ICNT_CFG_CPL      = 0;
+  localparam int unsigned ICNT_UR_CPL       = 1;
+  localparam int unsigned ICNT_POSTED_DROP  = 2;
+  localparam int unsigned ICNT_CPL_DROP     = 3;
+  localparam int unsigned ICNT_MSG_BCAST    = 4;
+  localparam int unsigned ICNT_MSG_INTX     = 5;
+  localparam int unsigned ICNT_MSG_ERR      = 6;
+  localparam int unsigned ICNT_MSG_OTHER    = 7;
+  localparam int unsigned ICNT_CA_CPL       = 8;
+  localparam int unsigned ICNT_MSG_DROP     = 9;
+  localparam int unsigned ICNT_BCAST_DROP   = 10;
+  localparam int unsigned ICNT_ERR_FWD_DROP = 11;
+  localparam int unsigned ICNT_UP_DROP      = 12;
 
   typedef logic [COUNTER_W-1:0]     counter_t;
   typedef logic [COUNTER_INC_W-1:0] counter_inc_t;
@@ -302,6 +307,9 @@ package gsw_ctrl_pkg;
     logic msg_err;
     logic msg_other;
     logic err_fwd_drop;
+    logic ca_cpl;
+    logic msg_drop;
+    logic [PORT_W-1:0] bcast_skip;
   } int_event_t;
 
   // --------------------------------------------------------------------------

@@ -52,6 +52,8 @@ module gsw_mgmt_axi
   input  core_count_t  [NUM_PORTS-1:0]     core_count_i,
   input  int_event_t                       int_event_i,
   input  logic [DROP_W-1:0]                int_drop_i,
+  input  logic [DROP_W-1:0]                int_copy_drop_i,
+  input  logic [DROP_W-1:0]                int_up_drop_i,
 
   // Settings
   output logic [15:0]                      acknak_limit_o,
@@ -63,7 +65,7 @@ module gsw_mgmt_axi
   localparam logic [1:0] RESP_OKAY   = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  localparam int unsigned NUM_GLOBAL_WORDS = 16;
+  localparam int unsigned NUM_GLOBAL_WORDS = int'(REG_INT_COUNTER0) + NUM_INT_COUNTERS;
 
   if (AXI_ADDR_W != 16) begin : g_addr_width_check
     $error("gsw_mgmt_axi decodes a 16-bit address");
@@ -288,15 +290,21 @@ module gsw_mgmt_axi
   end
 
   always_comb begin
-    int_inc                   = '0;
-    int_inc[ICNT_CFG_CPL]     = counter_inc_t'(int_event_i.cfg_cpl);
-    int_inc[ICNT_UR_CPL]      = counter_inc_t'(int_event_i.ur_cpl);
-    int_inc[ICNT_POSTED_DROP] = counter_inc_t'(int_event_i.posted_drop);
-    int_inc[ICNT_CPL_DROP]    = counter_inc_t'(int_event_i.cpl_drop) + counter_inc_t'(int_drop_i);
-    int_inc[ICNT_MSG_BCAST]   = counter_inc_t'(int_event_i.msg_bcast);
-    int_inc[ICNT_MSG_INTX]    = counter_inc_t'(int_event_i.msg_intx);
-    int_inc[ICNT_MSG_ERR]     = counter_inc_t'(int_event_i.msg_err);
-    int_inc[ICNT_MSG_OTHER]   = counter_inc_t'(int_event_i.msg_other);
+    int_inc                    = '0;
+    int_inc[ICNT_CFG_CPL]      = counter_inc_t'(int_event_i.cfg_cpl);
+    int_inc[ICNT_UR_CPL]       = counter_inc_t'(int_event_i.ur_cpl);
+    int_inc[ICNT_POSTED_DROP]  = counter_inc_t'(int_event_i.posted_drop);
+    int_inc[ICNT_CPL_DROP]     = counter_inc_t'(int_event_i.cpl_drop) + counter_inc_t'(int_drop_i);
+    int_inc[ICNT_MSG_BCAST]    = counter_inc_t'(int_event_i.msg_bcast);
+    int_inc[ICNT_MSG_INTX]     = counter_inc_t'(int_event_i.msg_intx);
+    int_inc[ICNT_MSG_ERR]      = counter_inc_t'(int_event_i.msg_err);
+    int_inc[ICNT_MSG_OTHER]    = counter_inc_t'(int_event_i.msg_other);
+    int_inc[ICNT_CA_CPL]       = counter_inc_t'(int_event_i.ca_cpl);
+    int_inc[ICNT_MSG_DROP]     = counter_inc_t'(int_event_i.msg_drop);
+    int_inc[ICNT_BCAST_DROP]   = counter_inc_t'(int_event_i.bcast_skip)
+                                 + counter_inc_t'(int_copy_drop_i);
+    int_inc[ICNT_ERR_FWD_DROP] = counter_inc_t'(int_event_i.err_fwd_drop);
+    int_inc[ICNT_UP_DROP]      = counter_inc_t'(int_up_drop_i);
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_counters
@@ -388,7 +396,11 @@ module gsw_mgmt_axi
   always_comb begin
     global_value = '0;
     if (rd_dec.word >= REG_INT_COUNTER0) begin
-      global_value = int_counter[3'(rd_dec.word - REG_INT_COUNTER0)];
+      for (int i = 0; i < NUM_INT_COUNTERS; i++) begin
+        if (rd_dec.word == REG_INT_COUNTER0 + mgmt_word_t'(i)) begin
+          global_value = int_counter[i];
+        end
+      end
     end else begin
       unique case (rd_dec.word)
         REG_ID:             global_value = MGMT_ID;
