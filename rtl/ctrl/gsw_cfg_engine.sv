@@ -167,7 +167,7 @@ module gsw_cfg_engine
   assign on_internal_bus    = internal_bus_valid && cfg_dw2.bus == internal_bus;
 
   // A poisoned configuration write is not applied and completes with UR
-  assign cfg_access   = is_request && is_cfg && from_upstream && !s1_desc_q.abort
+  assign cfg_access   = is_request && is_cfg && from_upstream && !s1_desc_q.acs_abort
                         && cfg_dw2.function_num == 3'd0 && !(is_write && is_poisoned);
   assign hit_upstream = cfg_access && is_cfg0 && !on_internal_bus;
   assign hit_internal = cfg_access && on_internal_bus
@@ -190,7 +190,8 @@ module gsw_cfg_engine
   logic take_other;
   logic take_drop;
 
-  assign msg_req     = is_request && is_posted && is_msg;
+  // A message that broke an ACS rule at its ingress is a posted drop
+  assign msg_req     = is_request && is_posted && is_msg && !s1_desc_q.acs_abort;
   assign code_vendor = msg_code == CODE_VENDOR_TYPE0 || msg_code == CODE_VENDOR_TYPE1;
   assign code_err    = msg_code == CODE_ERR_COR || msg_code == CODE_ERR_NONFATAL
                        || msg_code == CODE_ERR_FATAL;
@@ -333,7 +334,7 @@ module gsw_cfg_engine
   assign flushed_abort = flushed_dest && cpl_abort_i[flushed_port];
 
   always_comb begin
-    if (s1_desc_q.abort) begin
+    if (s1_desc_q.acs_abort) begin
       cpl_status = CPL_CA;
     end else if (cfg_hit) begin
       cpl_status = CPL_SC;
@@ -611,7 +612,7 @@ module gsw_cfg_engine
   `GSW_COVER(cover_cfg_read, event_o.cfg_cpl && !is_write)
   `GSW_COVER(cover_cfg_write, event_o.cfg_cpl && is_write)
   `GSW_COVER(cover_ur, event_o.ur_cpl)
-  `GSW_COVER(cover_ca_abort, event_o.ca_cpl && s1_desc_q.abort)
+  `GSW_COVER(cover_ca_abort, event_o.ca_cpl && s1_desc_q.acs_abort)
   `GSW_COVER(cover_ca_flushed, event_o.ca_cpl && flushed_abort)
   `GSW_COVER(cover_queue_stall, s1_valid_q && !s2_ready)
   `GSW_COVER(cover_copy_stall, s2_valid_q && s2_copy_q && !s2_accept)

@@ -157,7 +157,7 @@ package gsw_pkg;
     logic        id_ordered;
     logic [15:0] order_id;
     logic        poisoned;
-    logic        abort;
+    logic        acs_abort;
   } tlp_desc_t;
 
   typedef struct packed {

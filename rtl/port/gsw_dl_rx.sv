@@ -21,7 +21,8 @@ module gsw_dl_rx
   output seq_num_t                             acknak_seq_o,
   input  logic                                 acknak_taken_i,
   output logic                                 bad_tlp_o,
-  output logic                                 bad_dllp_o
+  output logic                                 bad_dllp_o,
+  output logic                                 receiver_error_o
 );
 
   localparam seq_num_t SEQ_HALF = seq_num_t'(1 << (SEQ_W - 1));
@@ -103,18 +104,37 @@ module gsw_dl_rx
   // --------------------------------------------------------------------------
   // TLP framing
   // --------------------------------------------------------------------------
-  logic     active_q;
-  tlp_ctx_t current_q;
-  logic     start;
-  logic     in_tlp;
-  logic     last;
-  logic     cut_off;
-  tlp_ctx_t ctx;
+  // A start inside an open TLP cuts the open one off and opens the new one as
+  // ignored, so its later beats and its end are not reported again.
+  logic                  active_q;
+  logic                  ignore_q;
+  tlp_ctx_t              current_q;
+  logic                  beat;
+  logic                  nested;
+  logic                  stray_end;
+  logic                  start;
+  logic                  in_tlp;
+  logic                  last;
+  logic                  cut_off;
+  logic [DLLP_SLOTS-1:0] slots_in_tlp;
+  logic [DLLP_SLOTS-1:0] dllp_clash;
+  tlp_ctx_t              ctx;
 
-  assign start = accepting && phy_q.valid && phy_q.tlp_start;
-  assign in_tlp = accepting && phy_q.valid && (phy_q.tlp_start || active_q);
-  assign last = in_tlp && phy_q.tlp_end;
-  assign cut_off = !accepting && active_q && current_q.forward;
+  assign beat      = accepting && phy_q.valid;
+  assign nested    = beat && phy_q.tlp_start && (active_q || ignore_q);
+  assign stray_end = beat && phy_q.tlp_end && !phy_q.tlp_start && !active_q && !ignore_q;
+  assign start     = beat && phy_q.tlp_start && !nested;
+  assign in_tlp    = beat && (start || (active_q && !nested));
+  assign last      = in_tlp && phy_q.tlp_end;
+  assign cut_off   = (!accepting || nested) && active_q && current_q.forward;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < DLLP_SLOTS; slot++) begin
+      slots_in_tlp[slot] = (phy_q.tlp_start || phy_q.tlp_end || active_q || ignore_q)
+                        && (!phy_q.tlp_end || (lane_t'(2 * slot) <= phy_q.end_lane));
+    end
+    dllp_clash = phy_q.dllp_valid & slots_in_tlp;
+  end
 
   always_comb begin
     ctx = current_q;
@@ -129,12 +149,18 @@ module gsw_dl_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q  <= 1'b0;
+      ignore_q  <= 1'b0;
       current_q <= '0;
     end else begin
-      if (!accepting || last) begin
+      if (!accepting || last || nested) begin
         active_q <= 1'b0;
       end else if (start) begin
         active_q <= 1'b1;
+      end
+      if (!accepting || (beat && phy_q.tlp_end)) begin
+        ignore_q <= 1'b0;
+      end else if (nested) begin
+        ignore_q <= 1'b1;
       end
       if (start) begin
         current_q <= ctx;
@@ -258,14 +284,16 @@ module gsw_dl_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      verdict_q  <= '0;
-      tlp_seen_o <= 1'b0;
-      bad_tlp_o  <= 1'b0;
+      verdict_q        <= '0;
+      tlp_seen_o       <= 1'b0;
+      bad_tlp_o        <= 1'b0;
+      receiver_error_o <= 1'b0;
     end else begin
       verdict_q.valid  <= ending.valid && ending.ctx.forward;
       verdict_q.status <= status;
       tlp_seen_o       <= pass_good || pass_dup;
       bad_tlp_o        <= tlp_error;
+      receiver_error_o <= nested || stray_end || (beat && dllp_clash != '0);
     end
   end
 
@@ -343,7 +371,7 @@ module gsw_dl_rx
     .rst_ni      (rst_ni),
     .enable_i    (accepting),
     .valid_i     (phy_q.valid),
-    .dllp_valid_i(phy_q.dllp_valid),
+    .dllp_valid_i(phy_q.dllp_valid & ~slots_in_tlp),
     .data_i      (phy_q.data),
     .dllp_o      (dllp_o),
     .bad_dllp_o  (bad_dllp_o)
@@ -352,18 +380,9 @@ module gsw_dl_rx
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  logic [DLLP_SLOTS-1:0] slots_in_tlp;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < DLLP_SLOTS; slot++) begin
-      slots_in_tlp[slot] = !phy_q.tlp_end || (lane_t'(2 * slot) <= phy_q.end_lane);
-    end
-  end
-
   `GSW_ASSERT_KNOWN(a_phy_valid_known, phy_q.valid)
   `GSW_ASSERT(a_phy_ctrl_known, phy_q.valid |-> !$isunknown({phy_q.tlp_start, phy_q.tlp_end}))
-  `GSW_ASSERT(a_no_nested_start, phy_q.valid && active_q && accepting |-> !phy_q.tlp_start)
-  `GSW_ASSERT(a_no_dllp_in_tlp, in_tlp |-> (phy_q.dllp_valid & slots_in_tlp) == '0)
+  `GSW_ASSERT(a_open_or_ignored, !(active_q && ignore_q))
   `GSW_ASSERT(a_crc_aligned, crc_eop == (ending.valid && !ending.synthetic))
   `GSW_ASSERT(a_crc_eop_valid, crc_eop |-> crc_valid)
   `GSW_ASSERT(a_verdict_after_eop, verdict_q.valid |-> $past(tlp_o.valid && tlp_o.eop, 2))
@@ -377,5 +396,7 @@ module gsw_dl_rx
   `GSW_COVER(c_rollback, rollback)
   `GSW_COVER(c_duplicate, pass_dup)
   `GSW_COVER(c_abort, cut_off)
+  `GSW_COVER(c_nested_start, nested)
+  `GSW_COVER(c_dllp_clash, beat && dllp_clash != '0)
 
 endmodule

@@ -221,17 +221,16 @@ module gsw_dl_tx
         token_pending_q <= 1'b0;
       end
 
-      if (in_pop) begin
+      if (sink_q) begin
+        in_tlp_q <= 1'b0;
+      end else if (in_pop) begin
         in_tlp_q <= !in_q.eop;
       end
 
-      // Beats handed over before the link left DL_Active are dropped up to
-      // the end of their TLP, because they were charged against the old link.
-      if (active_prev_q && !active_q && (in_valid_q || in_tlp_q)) begin
-        sink_q <= 1'b1;
-      end else if (in_pop && sink_q && in_q.eop) begin
-        sink_q <= 1'b0;
-      end
+      // A beat handed over before the link left DL_Active is dropped, because
+      // it was charged against the old link. The formatter abandons the rest
+      // of that TLP, so no later beat of it arrives and one cycle is enough.
+      sink_q <= active_prev_q && !active_q && (in_valid_q || in_tlp_q);
     end
   end
 
@@ -600,12 +599,14 @@ module gsw_dl_tx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tl_open_q <= 1'b0;
+    end else if (sink_q) begin
+      tl_open_q <= 1'b0;
     end else if (tlp_i.valid && tlp_ready_o) begin
       tl_open_q <= !tlp_i.eop;
     end
   end
 
-  `GSW_ASSERT(a_tlp_held_to_end, tl_open_q |-> tlp_i.valid)
+  `GSW_ASSERT(a_tlp_held_to_end, tl_open_q && dl_state_i == DL_ACTIVE |-> tlp_i.valid)
   `GSW_ASSERT(a_tlp_no_restart, tl_open_q && tlp_i.valid |-> !tlp_i.sop)
 `endif
   `GSW_ASSERT(a_one_source, !(issue_replay && issue_new))

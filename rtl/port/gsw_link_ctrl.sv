@@ -26,7 +26,8 @@ module gsw_link_ctrl
   output logic                         fc_dllp_urgent_o,
   output dword_t                       fc_dllp_body_o,
   input  logic                         fc_dllp_taken_i,
-  output logic                         surprise_down_o
+  output logic                         surprise_down_o,
+  output logic                         fc_protocol_o
 );
 
   localparam int unsigned TIMER_W = 16;
@@ -286,10 +287,44 @@ module gsw_link_ctrl
   end
 
   // --------------------------------------------------------------------------
+  // Flow control protocol checks
+  // --------------------------------------------------------------------------
+  localparam hdr_credit_t  HDR_HALF  = hdr_credit_t'(1 << (HDR_CREDIT_W - 1));
+  localparam data_credit_t DATA_HALF = data_credit_t'(1 << (DATA_CREDIT_W - 1));
+
+  fc_limit_t                           limit_q;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0] init_changed;
+  logic [NUM_VCS-1:0][NUM_CLASSES-1:0] update_bad;
+
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        hdr_credit_t  hdr_step;
+        data_credit_t data_step;
+        hdr_step  = rx_hdr_fc[vc][cls] - limit_q.hdr_limit[vc][cls];
+        data_step = rx_data_fc[vc][cls] - limit_q.data_limit[vc][cls];
+        init_changed[vc][cls] = fc_state_q[vc] inside {FC_WAIT, FC_INIT1} && init_hit[vc][cls]
+                             && got_init_q[vc][cls]
+                             && (rx_hdr_fc[vc][cls] != limit_q.hdr_limit[vc][cls]
+                                 || rx_data_fc[vc][cls] != limit_q.data_limit[vc][cls]);
+        update_bad[vc][cls]   = fc_state_q[vc] inside {FC_INIT2, FC_DONE} && update_hit[vc][cls]
+                             && ((!limit_q.hdr_infinite[vc][cls] && hdr_step > HDR_HALF)
+                                 || (!limit_q.data_infinite[vc][cls] && data_step > DATA_HALF));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fc_protocol_o <= 1'b0;
+    end else begin
+      fc_protocol_o <= |{init_changed, update_bad};
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Partner credit limits
   // --------------------------------------------------------------------------
-  fc_limit_t limit_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_q <= '0;
@@ -302,12 +337,14 @@ module gsw_link_ctrl
             limit_q.data_infinite[vc][cls] <= 1'b0;
             limit_q.hdr_limit[vc][cls]     <= '0;
             limit_q.data_limit[vc][cls]    <= '0;
-          end else if (fc_state_q[vc] inside {FC_WAIT, FC_INIT1} && init_hit[vc][cls]) begin
+          end else if (fc_state_q[vc] inside {FC_WAIT, FC_INIT1} && init_hit[vc][cls]
+                       && !got_init_q[vc][cls]) begin
             limit_q.hdr_infinite[vc][cls]  <= rx_hdr_fc[vc][cls] == '0;
             limit_q.data_infinite[vc][cls] <= rx_data_fc[vc][cls] == '0;
             limit_q.hdr_limit[vc][cls]     <= rx_hdr_fc[vc][cls];
             limit_q.data_limit[vc][cls]    <= rx_data_fc[vc][cls];
-          end else if (fc_state_q[vc] inside {FC_INIT2, FC_DONE} && update_hit[vc][cls]) begin
+          end else if (update_hit[vc][cls] && !update_bad[vc][cls]
+                       && fc_state_q[vc] inside {FC_INIT2, FC_DONE}) begin
             if (!limit_q.hdr_infinite[vc][cls]) begin
               limit_q.hdr_limit[vc][cls] <= rx_hdr_fc[vc][cls];
             end
@@ -374,19 +411,23 @@ module gsw_link_ctrl
   tlp_class_e                                  pick_cls;
   fc_offer_t                                   offer_d;
   logic                                        reload;
-  hdr_credit_t                                 pick_hdr_allocated;
-  data_credit_t                                pick_data_allocated;
+  hdr_credit_t  [NUM_VCS-1:0][NUM_CLASSES-1:0] update_hdr;
+  data_credit_t [NUM_VCS-1:0][NUM_CLASSES-1:0] update_data;
+  hdr_credit_t                                 pick_hdr_update;
+  data_credit_t                                pick_data_update;
   hdr_credit_t                                 pick_hdr_pending;
   data_credit_t                                pick_data_pending;
 
+  // vc_ready is the registered copy of FC_DONE, which keeps the state decode
+  // off the path through the priority pick and the credit adders
   always_comb begin
     for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
       init_candidate[vc] = fc_state_q[vc] inside {FC_INIT1, FC_INIT2};
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         update_taken[vc][cls] = fc_dllp_taken_i && offer_q.update && offer_q.vc == vc_id_t'(vc)
                              && offer_q.cls == tlp_class_e'(cls);
-        urgent_candidate[vc][cls] = fc_state_q[vc] == FC_DONE && update_urgent[vc][cls];
-        routine_candidate[vc][cls] = fc_state_q[vc] == FC_DONE
+        urgent_candidate[vc][cls] = limit_q.vc_ready[vc] && update_urgent[vc][cls];
+        routine_candidate[vc][cls] = limit_q.vc_ready[vc]
                              && (update_due[vc][cls] || refresh_q[vc][cls]);
       end
     end
@@ -412,17 +453,21 @@ module gsw_link_ctrl
     end
   end
 
+  // Every class's new limit is summed beside the priority pick, which then
+  // only selects one
   always_comb begin
-    pick_hdr_allocated = '0;
-    pick_data_allocated = '0;
-    pick_hdr_pending = '0;
+    pick_hdr_update   = '0;
+    pick_data_update  = '0;
+    pick_hdr_pending  = '0;
     pick_data_pending = '0;
     for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        update_hdr[vc][cls]  = allocated_hdr[vc][cls] + pending_hdr[vc][cls];
+        update_data[vc][cls] = allocated_data[vc][cls] + pending_data[vc][cls];
         if (pick_vc == vc_id_t'(vc) && pick_cls == tlp_class_e'(cls)) begin
-          pick_hdr_allocated = allocated_hdr[vc][cls];
-          pick_data_allocated = allocated_data[vc][cls];
-          pick_hdr_pending = pending_hdr[vc][cls];
+          pick_hdr_update   = update_hdr[vc][cls];
+          pick_data_update  = update_data[vc][cls];
+          pick_hdr_pending  = pending_hdr[vc][cls];
           pick_data_pending = pending_data[vc][cls];
         end
       end
@@ -480,8 +525,8 @@ module gsw_link_ctrl
         DLLP_KIND_UPDATEFC,
         pick_cls,
         pick_vc,
-        pick_hdr_allocated + pick_hdr_pending,
-        pick_data_allocated + pick_data_pending
+        pick_hdr_update,
+        pick_data_update
       );
     end else if (init_candidate[1]) begin
       offer_d.valid = 1'b1;
@@ -546,7 +591,12 @@ module gsw_link_ctrl
   `GSW_ASSERT(a_ready_inactive, dl_state_q == DL_INACTIVE |=> fc_limit_o.vc_ready == '0)
   `GSW_ASSERT(a_up_after_low,
               dl_state_q == DL_INACTIVE && dl_state_d == DL_INIT |-> link_low_seen_q)
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_ready_check
+    `GSW_ASSERT(a_ready_is_done, limit_q.vc_ready[vc] == (fc_state_q[vc] == FC_DONE))
+  end
+
   `GSW_COVER(c_vc0_wait, fc_state_q[0] == FC_WAIT && !fc_latch[0])
+  `GSW_COVER(c_fc_protocol, fc_protocol_o)
   `GSW_COVER(c_urgent_preempt, offer_live && !offer_q.urgent && any_urgent && !fc_dllp_taken_i)
   `GSW_COVER(c_vc1_done, fc_state_q[1] == FC_DONE)
 

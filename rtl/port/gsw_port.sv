@@ -45,7 +45,6 @@ module gsw_port
   // Nets
   // ==========================================================================
   dl_state_e                             dl_state;
-  logic                                  hold;
 
   tlp_beat_t                             rx_tlp;
   tlp_verdict_t                          rx_verdict;
@@ -57,6 +56,7 @@ module gsw_port
   logic                                  acknak_taken;
   logic                                  bad_tlp;
   logic                                  bad_dllp;
+  logic                                  receiver_error;
 
   fc_charge_t                            charge;
   logic                                  overflow;
@@ -67,6 +67,7 @@ module gsw_port
   dword_t                                fc_dllp_body;
   logic                                  fc_dllp_taken;
   logic                                  surprise_down;
+  logic                                  fc_protocol;
 
   tlp_beat_t                             tx_tlp;
   logic                                  tx_tlp_ready;
@@ -83,54 +84,68 @@ module gsw_port
   logic [5:0]                            bytes_rx;
   logic [5:0]                            bytes_tx;
 
-  assign hold           = cfg_i.contained || cfg_i.link_disable;
   assign link_disable_o = cfg_i.link_disable;
+
+  // ==========================================================================
+  // Slice edge registers
+  // ==========================================================================
+  // The route table changes only on configuration writes, so it is taken a
+  // cycle late to keep the control slice's timing out of the routing compares.
+  // LinkUp, the containment hold and the credit releases are registered for
+  // the same reason towards the credit counters.
+  route_table_t route_q;
+  logic         link_up_q;
+  logic         hold_q;
+  fc_release_t  release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_q   <= '0;
+      link_up_q <= 1'b0;
+      hold_q    <= 1'b0;
+      release_q <= '0;
+    end else begin
+      route_q   <= route_i;
+      link_up_q <= link_up_i;
+      hold_q    <= cfg_i.contained || cfg_i.link_disable;
+      release_q <= fc_release_i;
+    end
+  end
 
   // ==========================================================================
   // Receive data link layer
   // ==========================================================================
   gsw_dl_rx u_dl_rx (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .phy_rx_i      (phy_rx_i),
-    .dl_state_i    (dl_state),
-    .acknak_limit_i(cfg_i.acknak_limit),
-    .tlp_o         (rx_tlp),
-    .verdict_o     (rx_verdict),
-    .dllp_o        (rx_dllp),
-    .tlp_seen_o    (tlp_seen),
-    .acknak_valid_o(acknak_valid),
-    .acknak_nak_o  (acknak_nak),
-    .acknak_seq_o  (acknak_seq),
-    .acknak_taken_i(acknak_taken),
-    .bad_tlp_o     (bad_tlp),
-    .bad_dllp_o    (bad_dllp)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .phy_rx_i        (phy_rx_i),
+    .dl_state_i      (dl_state),
+    .acknak_limit_i  (cfg_i.acknak_limit),
+    .tlp_o           (rx_tlp),
+    .verdict_o       (rx_verdict),
+    .dllp_o          (rx_dllp),
+    .tlp_seen_o      (tlp_seen),
+    .acknak_valid_o  (acknak_valid),
+    .acknak_nak_o    (acknak_nak),
+    .acknak_seq_o    (acknak_seq),
+    .acknak_taken_i  (acknak_taken),
+    .bad_tlp_o       (bad_tlp),
+    .bad_dllp_o      (bad_dllp),
+    .receiver_error_o(receiver_error)
   );
 
   // ==========================================================================
   // Link control and receive credits
   // ==========================================================================
-  // LinkUp is registered at the slice edge, so the PHY's timing does not reach
-  // the credit counters of the link control
-  logic link_up_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_up_q <= 1'b0;
-    end else begin
-      link_up_q <= link_up_i;
-    end
-  end
-
   gsw_link_ctrl u_link_ctrl (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .link_up_i       (link_up_q),
-    .vc1_enable_i    (route_i[PORT_ID].vc1_enable),
-    .hold_i          (hold),
+    .vc1_enable_i    (route_q[PORT_ID].vc1_enable),
+    .hold_i          (hold_q),
     .dllp_i          (rx_dllp),
     .tlp_seen_i      (tlp_seen),
-    .release_i       (fc_release_i),
+    .release_i       (release_q),
     .updatefc_limit_i(cfg_i.updatefc_limit),
     .charge_i        (charge),
     .overflow_o      (overflow),
@@ -141,7 +156,8 @@ module gsw_port
     .fc_dllp_urgent_o(fc_dllp_urgent),
     .fc_dllp_body_o  (fc_dllp_body),
     .fc_dllp_taken_i (fc_dllp_taken),
-    .surprise_down_o (surprise_down)
+    .surprise_down_o (surprise_down),
+    .fc_protocol_o   (fc_protocol)
   );
 
   assign fc_limit_o = fc_limit;
@@ -154,7 +170,7 @@ module gsw_port
   ) u_tl_rx (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .route_i   (route_i),
+    .route_i   (route_q),
     .tlp_i     (rx_tlp),
     .verdict_i (rx_verdict),
     .charge_o  (charge),
@@ -235,6 +251,8 @@ module gsw_port
     err_d.replay_rollover = replay_rollover;
     err_d.dl_protocol     = dl_protocol;
     err_d.surprise_down   = surprise_down;
+    err_d.receiver_error  = receiver_error;
+    err_d.fc_protocol     = fc_protocol;
 
     count_d          = '0;
     count_d.tlp_rx   = tlp_rx;
@@ -262,8 +280,10 @@ module gsw_port
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `GSW_ASSERT(port_log_with_event, err_o.hdr_log_valid |-> err_o.malformed || err_o.poisoned
-                                                        || err_o.unsupported || err_o.rx_overflow)
+  `GSW_ASSERT(port_log_with_event, err_o.hdr_log_valid
+                                  |-> $onehot({err_o.malformed, err_o.poisoned, err_o.unsupported,
+                                               err_o.rx_overflow, err_o.acs_violation,
+                                               err_o.unexpected_cpl}))
   `GSW_ASSERT_KNOWN(port_tx_valid_known, phy_tx_o.valid)
   `GSW_ASSERT_KNOWN(port_ing_desc_known, ing_desc_o.valid)
 

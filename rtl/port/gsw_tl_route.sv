@@ -41,6 +41,7 @@ module gsw_tl_route
   // ==========================================================================
   route_req_t req_q;
 
+  logic [NUM_PORTS-1:0] bus_valid;
   logic [NUM_PORTS-1:0] mem_hit;
   logic [NUM_PORTS-1:0] pref_hit;
   logic [NUM_PORTS-1:0] bus_hit;
@@ -57,15 +58,19 @@ module gsw_tl_route
     end
   end
 
+  // A bridge whose secondary bus is not above its primary bus is not yet
+  // configured (reset gives 0, 0, 0) and claims no bus.
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      bus_valid[port] = route_i[port].sec_bus > route_i[port].pri_bus;
       mem_hit[port]   = req_q.addr[63:32] == '0
                      && req_q.addr[31:20] >= route_i[port].mem_base
                      && req_q.addr[31:20] <= route_i[port].mem_limit;
       pref_hit[port]  = req_q.addr[63:20] >= route_i[port].pref_base
                      && req_q.addr[63:20] <= route_i[port].pref_limit;
-      bus_hit[port]   = req_q.bus >= route_i[port].sec_bus && req_q.bus <= route_i[port].sub_bus;
-      sec_hit[port]   = req_q.bus == route_i[port].sec_bus;
+      bus_hit[port]   = bus_valid[port] && req_q.bus >= route_i[port].sec_bus
+                     && req_q.bus <= route_i[port].sub_bus;
+      sec_hit[port]   = bus_valid[port] && req_q.bus == route_i[port].sec_bus;
       tc_vc1[port]    = route_i[port].vc1_enable && route_i[port].vc1_tc_map[req_q.tc];
       tc_mapped[port] = tc_vc1[port] || route_i[port].vc0_tc_map[req_q.tc];
     end
@@ -80,6 +85,7 @@ module gsw_tl_route
   route_kind_e          kind_q;
   logic                 memory_q;
   logic                 completion_q;
+  logic                 translated_q;
   logic                 relaxed_q;
   logic [NUM_PORTS-1:0] win_q;
   logic [NUM_PORTS-1:0] bus_hit_q;
@@ -94,6 +100,7 @@ module gsw_tl_route
       kind_q       <= ROUTE_UNSUPP;
       memory_q     <= 1'b0;
       completion_q <= 1'b0;
+      translated_q <= 1'b0;
       relaxed_q    <= 1'b0;
       win_q        <= '0;
       bus_hit_q    <= '0;
@@ -106,6 +113,7 @@ module gsw_tl_route
       kind_q       <= req_q.kind;
       memory_q     <= req_q.memory;
       completion_q <= req_q.completion;
+      translated_q <= req_q.translated;
       relaxed_q    <= req_q.relaxed;
       win_q        <= mem_hit | pref_hit;
       bus_hit_q    <= bus_hit;
@@ -118,9 +126,10 @@ module gsw_tl_route
 
   // Hit vectors
   logic [NUM_PORTS-1:0] mem_enabled;
-  logic [NUM_PORTS-1:0] peer_win;
+  logic [NUM_PORTS-1:0] ds_win;
   logic [NUM_PORTS-1:0] peer_bus;
   logic [NUM_PORTS-1:0] cfg_hit;
+  port_id_t             win_port;
   logic                 own_win;
   logic                 own_bus;
   logic                 upstream_claim;
@@ -132,10 +141,11 @@ module gsw_tl_route
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       mem_enabled[port] = route_i[port].mem_enable;
     end
-    peer_win        = win_q & mem_enabled & DS_MASK & ~SELF_MASK;
+    ds_win          = win_q & mem_enabled & DS_MASK;
+    win_port        = first_port(ds_win);
+    own_win         = |ds_win && win_port == port_id_t'(PORT_ID);
     peer_bus        = bus_hit_q & DS_MASK & ~SELF_MASK;
     cfg_hit         = (bus_hit_q | sec_hit_q) & DS_MASK;
-    own_win         = |(win_q & mem_enabled & DS_MASK & SELF_MASK);
     own_bus         = |(bus_hit_q & DS_MASK & SELF_MASK);
     upstream_claim  = win_q[UPSTREAM_PORT] && route_i[UPSTREAM_PORT].mem_enable;
     internal_bus    = sec_hit_q[UPSTREAM_PORT];
@@ -147,25 +157,33 @@ module gsw_tl_route
   dest_id_t dest;
   logic     convert;
   logic     unsupported;
+  logic     acs_violation;
+  logic     unexpected;
+  logic     redirect;
 
   always_comb begin
-    dest        = dest_id_t'(INTERNAL_DEST);
-    convert     = 1'b0;
-    unsupported = 1'b1;
+    dest          = dest_id_t'(INTERNAL_DEST);
+    convert       = 1'b0;
+    unsupported   = 1'b1;
+    acs_violation = 1'b0;
+    redirect      = 1'b0;
 
     case (kind_q)
       ROUTE_ADDR: begin
         if (FROM_UPSTREAM) begin
-          if (upstream_claim && |peer_win) begin
-            dest        = dest_id_t'(first_port(peer_win));
+          if (upstream_claim && |ds_win) begin
+            dest        = dest_id_t'(win_port);
             unsupported = 1'b0;
           end
         end else if (memory_q && !route_i[PORT_ID].bus_master) begin
           unsupported = 1'b1;
         end else if (own_win) begin
-          unsupported = 1'b1;
-        end else if (|peer_win) begin
-          dest        = dest_id_t'(first_port(peer_win));
+          if (route_i[PORT_ID].acs_upstream_fwd && (!memory_q || upstream_master)) begin
+            dest        = dest_id_t'(UPSTREAM_PORT);
+            unsupported = 1'b0;
+          end
+        end else if (|ds_win) begin
+          dest        = dest_id_t'(win_port);
           unsupported = 1'b0;
         end else if (win_q[UPSTREAM_PORT]) begin
           unsupported = 1'b1;
@@ -182,6 +200,10 @@ module gsw_tl_route
         end else if (internal_bus) begin
           unsupported = 1'b0;
         end else if (!FROM_UPSTREAM && !own_bus && !below_switch) begin
+          dest        = dest_id_t'(UPSTREAM_PORT);
+          unsupported = 1'b0;
+        end else if (!FROM_UPSTREAM && own_bus && !completion_q
+                     && route_i[PORT_ID].acs_upstream_fwd) begin
           dest        = dest_id_t'(UPSTREAM_PORT);
           unsupported = 1'b0;
         end
@@ -229,13 +251,18 @@ module gsw_tl_route
     endcase
 
     // Access control at a downstream port
-    if (!FROM_UPSTREAM && !unsupported) begin
-      if (route_i[PORT_ID].acs_src_valid && !source_ok_q) begin
-        dest        = dest_id_t'(INTERNAL_DEST);
-        unsupported = 1'b1;
-      end else if (dest != dest_id_t'(INTERNAL_DEST) && dest != dest_id_t'(UPSTREAM_PORT)) begin
-        if (completion_q ? (route_i[PORT_ID].acs_cpl_redirect && !relaxed_q)
-                               : route_i[PORT_ID].acs_req_redirect) begin
+    if (!FROM_UPSTREAM) begin
+      if (!completion_q && ((route_i[PORT_ID].acs_src_valid && !source_ok_q)
+                            || (route_i[PORT_ID].acs_trans_block && translated_q))) begin
+        dest          = dest_id_t'(INTERNAL_DEST);
+        convert       = 1'b0;
+        unsupported   = 1'b0;
+        acs_violation = 1'b1;
+      end else if (!unsupported && dest != dest_id_t'(INTERNAL_DEST)
+                   && dest != dest_id_t'(UPSTREAM_PORT)) begin
+        redirect = completion_q ? (route_i[PORT_ID].acs_cpl_redirect && !relaxed_q)
+                                : route_i[PORT_ID].acs_req_redirect;
+        if (redirect) begin
           if (memory_q && !upstream_master) begin
             dest        = dest_id_t'(INTERNAL_DEST);
             unsupported = 1'b1;
@@ -251,17 +278,25 @@ module gsw_tl_route
       convert     = 1'b0;
       unsupported = 1'b1;
     end
+
+    // A completion has no requester to answer, so it is never an Unsupported Request
+    unexpected = completion_q && dest == dest_id_t'(INTERNAL_DEST);
+    if (completion_q) begin
+      unsupported = 1'b0;
+    end
   end
 
   // ==========================================================================
   // Response
   // ==========================================================================
   always_comb begin
-    rsp_o             = '0;
-    rsp_o.valid       = valid_q;
-    rsp_o.dest        = dest;
-    rsp_o.convert     = convert;
-    rsp_o.unsupported = unsupported;
+    rsp_o               = '0;
+    rsp_o.valid         = valid_q;
+    rsp_o.dest          = dest;
+    rsp_o.convert       = convert;
+    rsp_o.unsupported   = unsupported;
+    rsp_o.unexpected    = unexpected;
+    rsp_o.acs_violation = acs_violation;
     if (dest == dest_id_t'(INTERNAL_DEST)) begin
       rsp_o.egr_vc     = '0;
       rsp_o.egr_mapped = 1'b1;
@@ -277,6 +312,11 @@ module gsw_tl_route
   `GSW_ASSERT(route_dest_in_range, rsp_o.valid |-> rsp_o.dest <= dest_id_t'(INTERNAL_DEST))
   `GSW_ASSERT(route_never_to_self, rsp_o.valid |-> rsp_o.dest != dest_id_t'(PORT_ID))
   `GSW_ASSERT(route_convert_only_cfg1, rsp_o.valid && rsp_o.convert |-> kind_q == ROUTE_CFG1)
+  `GSW_ASSERT(route_one_error, rsp_o.valid |-> $onehot0({rsp_o.unsupported, rsp_o.unexpected,
+                                                         rsp_o.acs_violation}))
+  `GSW_ASSERT(route_error_internal, rsp_o.valid && (rsp_o.unsupported || rsp_o.unexpected
+                                                    || rsp_o.acs_violation)
+                                    |-> rsp_o.dest == dest_id_t'(INTERNAL_DEST))
   `GSW_ASSERT_KNOWN(route_valid_known, rsp_o.valid)
 
 endmodule

@@ -72,6 +72,7 @@ module gsw_tl_rx
     logic       valid;
     logic       sop;
     logic       eop;
+    lane_t      eop_lane;
     beat_data_t data;
   } stage_beat_t;
 
@@ -83,6 +84,9 @@ module gsw_tl_rx
     logic        overflow;
     logic        poisoned;
     logic        unsupported;
+    logic        unexpected;
+    logic        acs_violation;
+    logic        digest;
     vc_id_t      vc;
     tlp_class_e  cls;
     tlp_credit_t data_credits;
@@ -92,6 +96,7 @@ module gsw_tl_rx
   // Cell and descriptor queued for the core, tagged with their TLP
   typedef struct packed {
     tag_t       tag;
+    logic       defer;
     logic       first;
     logic       last;
     beat_data_t data;
@@ -99,6 +104,7 @@ module gsw_tl_rx
 
   typedef struct packed {
     tag_t      tag;
+    logic      defer;
     logic      no_cells;
     tlp_desc_t desc;
   } tagged_desc_t;
@@ -109,6 +115,8 @@ module gsw_tl_rx
     logic        overflow;
     logic        poisoned;
     logic        unsupported;
+    logic        unexpected;
+    logic        acs_violation;
     vc_id_t      vc;
     tlp_class_e  cls;
     tlp_credit_t data_credits;
@@ -158,7 +166,7 @@ module gsw_tl_rx
         MSG_ROUTE_ADDR:   kind = ROUTE_ADDR;
         MSG_ROUTE_ID:     kind = ROUTE_ID;
         MSG_ROUTE_BCAST:  kind = ROUTE_BCAST;
-        MSG_ROUTE_GATHER: kind = ROUTE_UP;
+        MSG_ROUTE_GATHER: kind = (PORT_ID == UPSTREAM_PORT) ? ROUTE_UNSUPP : ROUTE_LOCAL;
         default:          kind = ROUTE_LOCAL;
       endcase
     end else if (tlp_type == TYPE_MEM || tlp_type == TYPE_MEM_LK) begin
@@ -233,6 +241,10 @@ module gsw_tl_rx
     route_req.source_bus = dw1[31:24];
     route_req.memory     = dw0.tlp_type == TYPE_MEM || dw0.tlp_type == TYPE_MEM_LK;
     route_req.completion = type_is_cpl(dw0.tlp_type);
+    route_req.translated = dw0.at != '0
+                        && (dw0.tlp_type == TYPE_MEM || dw0.tlp_type == TYPE_MEM_LK
+                            || dw0.tlp_type == TYPE_FETCHADD || dw0.tlp_type == TYPE_SWAP
+                            || dw0.tlp_type == TYPE_CAS);
     route_req.relaxed    = dw0.ro;
     route_req.tc         = dw0.tc;
   end
@@ -342,8 +354,9 @@ module gsw_tl_rx
     end else begin
       beat3_q.valid <= beat2_q.valid;
       beat3_q.sop   <= beat2_q.sop;
-      beat3_q.eop   <= beat2_q.eop;
-      beat3_q.data  <= beat2_q.data;
+      beat3_q.eop      <= beat2_q.eop;
+      beat3_q.eop_lane <= beat2_q.eop_lane;
+      beat3_q.data     <= beat2_q.data;
       beat_idx3_q   <= beat_idx2;
       length_bad3_q <= length_bad2;
       if (sop2) begin
@@ -381,11 +394,6 @@ module gsw_tl_rx
     if (route_rsp.convert) begin
       dw0.tlp_type = TYPE_CFG0;
     end
-    // Cells hold the payload alone, so a TLP with data leaves without its
-    // digest and with TD cleared.
-    if (info3_q.has_data) begin
-      dw0.td = 1'b0;
-    end
 
     desc         = '0;
     desc.dws     = info3_q.dws;
@@ -407,19 +415,23 @@ module gsw_tl_rx
     desc.id_ordered   = dw0.ido;
     desc.order_id     = info3_q.order_id;
     desc.poisoned     = dw0.ep;
+    desc.acs_abort    = !drop_early && route_rsp.acs_violation;
 
-    start_state              = '0;
-    start_state.four_dw      = info3_q.four_dw;
-    start_state.target       = (drop_early || inline_data) ? '0
-                             : cell_idx_t'((9'(info3_q.pay_dw) + 9'd7) >> 3);
-    start_state.malformed    = malformed_hdr;
-    start_state.overflow     = overflow_i;
-    start_state.poisoned     = dw0.ep;
-    start_state.unsupported  = route_rsp.unsupported;
-    start_state.vc           = info3_q.vc;
-    start_state.cls          = info3_q.cls;
-    start_state.data_credits = info3_q.data_credits;
-    start_state.hdr          = info3_q.dws[HDR_LOG_DWS-1:0];
+    start_state               = '0;
+    start_state.four_dw       = info3_q.four_dw;
+    start_state.target        = (drop_early || inline_data) ? '0
+                              : cell_idx_t'((9'(info3_q.pay_dw) + 9'd7) >> 3);
+    start_state.malformed     = malformed_hdr;
+    start_state.overflow      = overflow_i;
+    start_state.poisoned      = dw0.ep;
+    start_state.unsupported   = route_rsp.unsupported;
+    start_state.unexpected    = route_rsp.unexpected;
+    start_state.acs_violation = route_rsp.acs_violation;
+    start_state.digest        = !drop_early && !inline_data && info3_q.has_data && info3_q.digest;
+    start_state.vc            = info3_q.vc;
+    start_state.cls           = info3_q.cls;
+    start_state.data_credits  = info3_q.data_credits;
+    start_state.hdr           = info3_q.dws[HDR_LOG_DWS-1:0];
     if (!info3_q.four_dw) begin
       start_state.hdr[3] = '0;
     end
@@ -476,8 +488,10 @@ module gsw_tl_rx
   // An end beat with two cells leaves its tail for the next cycle
   ing_cell_t hold_q;
   tag_t      hold_tag_q;
+  logic      hold_defer_q;
   ing_cell_t cell_out;
   tag_t      cell_out_tag;
+  logic      cell_out_defer;
   ing_cell_t hold_d;
   tag_t      tag_q;
   tag_t      tag_cur;
@@ -485,13 +499,15 @@ module gsw_tl_rx
   assign tag_cur = sop3 ? tag_q + 1'b1 : tag_q;
 
   always_comb begin
-    cell_out     = '0;
-    cell_out_tag = tag_cur;
-    hold_d       = '0;
+    cell_out       = '0;
+    cell_out_tag   = tag_cur;
+    cell_out_defer = tlp_cur.digest;
+    hold_d         = '0;
     if (hold_q.valid) begin
-      cell_out     = hold_q;
-      cell_out_tag = hold_tag_q;
-      hold_d       = body_cell.valid ? body_cell : tail_cell;
+      cell_out       = hold_q;
+      cell_out_tag   = hold_tag_q;
+      cell_out_defer = hold_defer_q;
+      hold_d         = body_cell.valid ? body_cell : tail_cell;
     end else if (body_cell.valid) begin
       cell_out = body_cell;
       hold_d   = tail_cell;
@@ -502,26 +518,63 @@ module gsw_tl_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q     <= '0;
-      hold_tag_q <= '0;
-      tag_q      <= '0;
+      hold_q       <= '0;
+      hold_tag_q   <= '0;
+      hold_defer_q <= 1'b0;
+      tag_q        <= '0;
     end else begin
-      hold_q     <= hold_d;
-      hold_tag_q <= tag_cur;
-      tag_q      <= tag_cur;
+      hold_q       <= hold_d;
+      hold_tag_q   <= tag_cur;
+      hold_defer_q <= tlp_cur.digest;
+      tag_q        <= tag_cur;
     end
   end
+
+  // Digest of a TLP with data, the DW in front of the LCRC
+  dword_t    digest;
+  tlp_desc_t held_desc_q;
+  tlp_desc_t held_desc;
+  tlp_desc_t digest_desc;
+  logic      desc_push;
+
+  always_comb begin
+    if (beat3_q.eop_lane == '0) begin
+      digest = prev_data_q[LANES-1];
+    end else begin
+      digest = beat3_q.data[beat3_q.eop_lane - 1'b1];
+    end
+    held_desc   = sop3 ? desc : held_desc_q;
+    digest_desc = held_desc;
+    digest_desc.dws[tlp_cur.four_dw ? 4 : 3] = digest;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_desc_q <= '0;
+    end else if (sop3 && start_state.digest) begin
+      held_desc_q <= desc;
+    end
+  end
+
+  assign desc_push = (sop3 && !start_state.digest) || (eop3 && tlp_cur.digest);
 
   // ==========================================================================
   // Core outputs
   // ==========================================================================
   // Descriptors and cells queue apart and leave in TLP order. A descriptor
   // waits until every cell of older TLPs has left and a cell waits for its own
-  // descriptor, so no cycle mixes two TLPs.
+  // descriptor. A TLP with a digest and data is the reverse: its cells leave
+  // once the older TLPs are done, and its descriptor leaves with or after its
+  // last cell. A cycle holds one TLP, or the descriptor of one deferred TLP and
+  // the first cell of the next.
   tagged_cell_t cell_in;
   tagged_cell_t cell_head;
   tagged_desc_t desc_in;
   tagged_desc_t desc_head;
+  logic         desc_go;
+  logic         cell_go;
+  logic         prev_done;
+  logic         cells_done_q;
   logic         cell_empty;
   logic         cell_full;
   logic         desc_empty;
@@ -534,13 +587,15 @@ module gsw_tl_rx
   always_comb begin
     cell_in          = '0;
     cell_in.tag      = cell_out_tag;
+    cell_in.defer    = cell_out_defer;
     cell_in.first    = cell_out.first;
     cell_in.last     = cell_out.last;
     cell_in.data     = cell_out.data;
     desc_in          = '0;
     desc_in.tag      = tag_cur;
+    desc_in.defer    = tlp_cur.digest;
     desc_in.no_cells = tlp_cur.target == '0;
-    desc_in.desc     = desc;
+    desc_in.desc     = tlp_cur.digest ? digest_desc : desc;
   end
 
   logic [$clog2(OUT_DEPTH+1)-1:0] cell_count;
@@ -569,7 +624,7 @@ module gsw_tl_rx
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .flush_i(1'b0),
-    .push_i (sop3),
+    .push_i (desc_push),
     .data_i (desc_in),
     .full_o (desc_full),
     .pop_i  (emit_desc),
@@ -578,19 +633,45 @@ module gsw_tl_rx
     .count_o(desc_count)
   );
 
-  assign older_cells = !cell_empty && cell_head.tag == desc_out_tag_q;
-  assign emit_desc   = !desc_empty && !older_cells;
-  assign emit_cell   = !cell_empty && (cell_head.tag == desc_out_tag_q
-                                       || (emit_desc && cell_head.tag == desc_head.tag));
+  always_comb begin
+    older_cells = !cell_empty && cell_head.tag == desc_out_tag_q;
+    desc_go     = !desc_empty && !desc_head.defer && !older_cells;
+    prev_done   = desc_out_tag_q == cell_head.tag - 1'b1
+               || (!desc_empty && desc_head.defer && cells_done_q
+                   && desc_head.tag == cell_head.tag - 1'b1);
+    if (cell_head.defer) begin
+      cell_go = prev_done;
+    end else begin
+      cell_go = cell_head.tag == desc_out_tag_q || (desc_go && cell_head.tag == desc_head.tag);
+    end
+    emit_cell = !cell_empty && cell_go;
+    if (desc_head.defer) begin
+      emit_desc = !desc_empty && (cells_done_q || (emit_cell && cell_head.last
+                                                   && cell_head.tag == desc_head.tag));
+    end else begin
+      emit_desc = desc_go;
+    end
+  end
 
   ing_cell_t cell_q;
   ing_desc_t desc_q;
+
+  // Last cell of a deferred TLP gone, its descriptor still queued
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cells_done_q <= 1'b0;
+    end else begin
+      cells_done_q <= (cells_done_q && !(emit_desc && desc_head.defer))
+                   || (emit_cell && cell_head.defer && cell_head.last
+                       && !(emit_desc && desc_head.tag == cell_head.tag));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cell_q         <= '0;
       desc_q         <= '0;
-      desc_out_tag_q <= '1;
+      desc_out_tag_q <= '0;  // first TLP takes tag 1
     end else begin
       cell_q.valid <= emit_cell;
       if (emit_cell) begin
@@ -622,15 +703,17 @@ module gsw_tl_rx
   logic        end_pop;
 
   always_comb begin
-    result_in              = '0;
-    result_in.malformed    = tlp_cur.malformed || length_bad3_q;
-    result_in.overflow     = tlp_cur.overflow;
-    result_in.poisoned     = tlp_cur.poisoned;
-    result_in.unsupported  = tlp_cur.unsupported;
-    result_in.vc           = tlp_cur.vc;
-    result_in.cls          = tlp_cur.cls;
-    result_in.data_credits = tlp_cur.data_credits;
-    result_in.hdr          = tlp_cur.hdr;
+    result_in               = '0;
+    result_in.malformed     = tlp_cur.malformed || length_bad3_q;
+    result_in.overflow      = tlp_cur.overflow;
+    result_in.poisoned      = tlp_cur.poisoned;
+    result_in.unsupported   = tlp_cur.unsupported;
+    result_in.unexpected    = tlp_cur.unexpected;
+    result_in.acs_violation = tlp_cur.acs_violation;
+    result_in.vc            = tlp_cur.vc;
+    result_in.cls           = tlp_cur.cls;
+    result_in.data_credits  = tlp_cur.data_credits;
+    result_in.hdr           = tlp_cur.hdr;
   end
 
   logic [$clog2(FIFO_DEPTH+1)-1:0] result_count;
@@ -672,7 +755,8 @@ module gsw_tl_rx
   logic [DONE_CNT_W-1:0] done_count_q;
   logic                  done_inc;
 
-  assign done_inc = (emit_cell && cell_head.last) || (emit_desc && desc_head.no_cells);
+  assign done_inc = (emit_cell && cell_head.last && !cell_head.defer)
+                 || (emit_desc && (desc_head.no_cells || desc_head.defer));
   assign end_pop  = !result_empty && !verdict_empty && done_count_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -707,14 +791,18 @@ module gsw_tl_rx
   logic [5:0] bytes_rx_q;
 
   always_comb begin
-    err_d               = '0;
-    err_d.rx_overflow   = link_good && result_head.overflow;
-    err_d.malformed     = status == END_MALFORMED;
-    err_d.poisoned      = status == END_GOOD && result_head.poisoned;
-    err_d.unsupported   = status == END_GOOD && result_head.unsupported;
-    err_d.hdr_log_valid = err_d.rx_overflow || err_d.malformed || err_d.poisoned
-                       || err_d.unsupported;
-    err_d.hdr_log       = result_head.hdr;
+    err_d                = '0;
+    err_d.rx_overflow    = link_good && result_head.overflow;
+    err_d.malformed      = status == END_MALFORMED;
+    err_d.acs_violation  = status == END_GOOD && result_head.acs_violation;
+    err_d.unsupported    = status == END_GOOD && result_head.unsupported;
+    err_d.unexpected_cpl = status == END_GOOD && result_head.unexpected;
+    err_d.poisoned       = status == END_GOOD && result_head.poisoned
+                        && !result_head.acs_violation && !result_head.unsupported
+                        && !result_head.unexpected;
+    err_d.hdr_log_valid  = err_d.rx_overflow || err_d.malformed || err_d.acs_violation
+                        || err_d.unsupported || err_d.unexpected_cpl || err_d.poisoned;
+    err_d.hdr_log        = result_head.hdr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -770,10 +858,12 @@ module gsw_tl_rx
   `GSW_ASSERT(rx_route_aligned, route_rsp.valid == sop3)
   `GSW_ASSERT(rx_hold_no_overflow, !(hold_q.valid && body_cell.valid && tail_cell.valid))
   `GSW_ASSERT(rx_cell_room, cell_out.valid |-> !cell_full)
-  `GSW_ASSERT(rx_desc_room, sop3 |-> !desc_full)
+  `GSW_ASSERT(rx_desc_room, desc_push |-> !desc_full)
   `GSW_ASSERT(rx_out_lag_bounded, cell_count <= 2 && desc_count <= 2)
   `GSW_ASSERT(rx_verdict_lead, verdict_count <= result_count + 2)
-  `GSW_ASSERT(rx_one_tlp_a_cycle, ing_desc_o.valid && ing_cell_o.valid |-> ing_cell_o.first)
+  `GSW_ASSERT(rx_one_tlp_a_cycle, ing_desc_o.valid && ing_cell_o.valid
+                                  |-> ing_cell_o.first || ing_cell_o.last)
+  `GSW_ASSERT(rx_deferred_has_cells, desc_push && tlp_cur.digest |-> tlp_cur.target != '0)
   `GSW_ASSERT(rx_result_room, eop3 |-> !result_full)
   `GSW_ASSERT(rx_verdict_room, verdict_i.valid |-> !verdict_full)
   `GSW_ASSERT(rx_end_after_desc, end_q.valid |-> open_count_q != '0 || desc_q.valid)
@@ -786,5 +876,6 @@ module gsw_tl_rx
   `GSW_ASSERT_KNOWN(rx_end_valid_known, ing_end_o.valid)
   `GSW_COVER(rx_cell_held, hold_q.valid)
   `GSW_COVER(rx_malformed_end, ing_end_o.valid && ing_end_o.status == END_MALFORMED)
+  `GSW_COVER(rx_deferred_with_last_cell, emit_desc && desc_head.defer && emit_cell)
 
 endmodule

@@ -45,6 +45,8 @@ module gsw_tl_tx
   cell_idx_t  cell_idx_q;
   wire_pos_t  last_pos_q;
   beat_data_t prev_cell_q;
+  logic       digest_on_q;
+  dword_t     digest_q;
   tlp_beat_t  extra_q;
 
   logic       xfer_take;
@@ -92,6 +94,7 @@ module gsw_tl_tx
   /* verilator lint_on UNUSEDSIGNAL */
   logic      xfer_four_dw;
   logic      extra_dw;
+  logic      digest_after;
   lane_t     header_last_lane;
   wire_pos_t cell_last_pos;
   cell_idx_t xfer_cells;
@@ -102,7 +105,9 @@ module gsw_tl_tx
     xfer_four_dw     = fmt_is_4dw(xfer_dw0.fmt);
     extra_dw         = egr_xfer_i.desc.inline_data
                     || (egr_xfer_i.desc.pay_dw == '0 && xfer_dw0.td);
-    cell_last_pos    = wire_pos_t'(xfer_four_dw ? 4 : 3) + wire_pos_t'(egr_xfer_i.desc.pay_dw);
+    digest_after     = xfer_dw0.td && egr_xfer_i.desc.pay_dw != '0 && !egr_xfer_i.desc.inline_data;
+    cell_last_pos    = wire_pos_t'(xfer_four_dw ? 4 : 3) + wire_pos_t'(egr_xfer_i.desc.pay_dw)
+                     + wire_pos_t'(digest_after);
     header_last_lane = lane_t'(xfer_four_dw ? 4 : 3) + lane_t'(extra_dw);
     xfer_cells       = cell_idx_t'((9'(egr_xfer_i.desc.pay_dw) + 9'd7) >> 3);
     early_end        = cell_idx_q != cells_q - 1'b1;
@@ -143,12 +148,18 @@ module gsw_tl_tx
           push_beat.eop      = 1'b1;
           push_beat.eop_lane = last_pos_q[LANE_W-1:0];
           push_beat.nullify  = egr_xfer_i.nullify;
+          if (digest_on_q) begin
+            push_beat.data[last_pos_q[LANE_W-1:0]] = digest_q;
+          end
         end else begin
           extra_d.valid    = 1'b1;
           extra_d.eop      = 1'b1;
           extra_d.eop_lane = last_pos_q[LANE_W-1:0];
           extra_d.nullify  = egr_xfer_i.nullify;
           extra_d.data     = place_payload(egr_xfer_i.data, '0, four_dw_q);
+          if (digest_on_q) begin
+            extra_d.data[last_pos_q[LANE_W-1:0]] = digest_q;
+          end
         end
       end
     end
@@ -163,6 +174,8 @@ module gsw_tl_tx
       cell_idx_q  <= '0;
       last_pos_q  <= '0;
       prev_cell_q <= '0;
+      digest_on_q <= 1'b0;
+      digest_q    <= '0;
       extra_q     <= '0;
     end else begin
       extra_q <= extra_d;
@@ -173,6 +186,8 @@ module gsw_tl_tx
         cells_q     <= xfer_cells;
         cell_idx_q  <= '0;
         last_pos_q  <= cell_last_pos;
+        digest_on_q <= digest_after;
+        digest_q    <= egr_xfer_i.desc.dws[xfer_four_dw ? 4 : 3];
       end else if (cell_take) begin
         active_q    <= !egr_xfer_i.last;
         cell_idx_q  <= cell_idx_q + 1'b1;
@@ -359,7 +374,11 @@ module gsw_tl_tx
     end
   end
 
-  assign tlp_o = out_q;
+  // The DLL sees a beat only while the link is active, in step with accept
+  always_comb begin
+    tlp_o       = out_q;
+    tlp_o.valid = out_q.valid && link_active;
+  end
 
   // ==========================================================================
   // Completion and counts
