@@ -111,6 +111,7 @@ module gsw_link_ctrl
   // Received FC DLLPs
   // --------------------------------------------------------------------------
   logic         [NUM_VCS-1:0][NUM_CLASSES-1:0] init_hit;
+  logic         [NUM_VCS-1:0][NUM_CLASSES-1:0] init_split;
   logic         [NUM_VCS-1:0][NUM_CLASSES-1:0] update_hit;
   hdr_credit_t  [NUM_VCS-1:0][NUM_CLASSES-1:0] rx_hdr_fc;
   data_credit_t [NUM_VCS-1:0][NUM_CLASSES-1:0] rx_data_fc;
@@ -118,6 +119,7 @@ module gsw_link_ctrl
 
   always_comb begin
     init_hit   = '0;
+    init_split = '0;
     update_hit = '0;
     rx_hdr_fc  = '0;
     rx_data_fc = '0;
@@ -128,9 +130,16 @@ module gsw_link_ctrl
           if (dllp_i[slot].valid && dllp_i[slot].vc == vc_id_t'(vc)
               && dllp_i[slot].cls == tlp_class_e'(cls)) begin
             if (dllp_i[slot].kind == DLLP_KIND_INITFC1 || dllp_i[slot].kind == DLLP_KIND_INITFC2) begin
-              init_hit[vc][cls]   = 1'b1;
-              rx_hdr_fc[vc][cls]  = dllp_i[slot].hdr_fc;
-              rx_data_fc[vc][cls] = dllp_i[slot].data_fc;
+              // The first InitFC of a beat is the advertisement; a later one with
+              // other values in the same beat is a protocol error, not a new limit
+              if (!init_hit[vc][cls]) begin
+                init_hit[vc][cls]   = 1'b1;
+                rx_hdr_fc[vc][cls]  = dllp_i[slot].hdr_fc;
+                rx_data_fc[vc][cls] = dllp_i[slot].data_fc;
+              end else if (dllp_i[slot].hdr_fc != rx_hdr_fc[vc][cls]
+                           || dllp_i[slot].data_fc != rx_data_fc[vc][cls]) begin
+                init_split[vc][cls] = 1'b1;
+              end
             end else if (dllp_i[slot].kind == DLLP_KIND_UPDATEFC) begin
               update_hit[vc][cls] = 1'b1;
               rx_hdr_fc[vc][cls]  = dllp_i[slot].hdr_fc;
@@ -304,9 +313,10 @@ module gsw_link_ctrl
         hdr_step  = rx_hdr_fc[vc][cls] - limit_q.hdr_limit[vc][cls];
         data_step = rx_data_fc[vc][cls] - limit_q.data_limit[vc][cls];
         init_changed[vc][cls] = fc_state_q[vc] inside {FC_WAIT, FC_INIT1} && init_hit[vc][cls]
-                             && got_init_q[vc][cls]
-                             && (rx_hdr_fc[vc][cls] != limit_q.hdr_limit[vc][cls]
-                                 || rx_data_fc[vc][cls] != limit_q.data_limit[vc][cls]);
+                             && (init_split[vc][cls]
+                                 || (got_init_q[vc][cls]
+                                     && (rx_hdr_fc[vc][cls] != limit_q.hdr_limit[vc][cls]
+                                         || rx_data_fc[vc][cls] != limit_q.data_limit[vc][cls])));
         update_bad[vc][cls]   = fc_state_q[vc] inside {FC_INIT2, FC_DONE} && update_hit[vc][cls]
                              && ((!limit_q.hdr_infinite[vc][cls] && hdr_step > HDR_HALF)
                                  || (!limit_q.data_infinite[vc][cls] && data_step > DATA_HALF));
