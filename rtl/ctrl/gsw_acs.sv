@@ -22,7 +22,76 @@ module gsw_acs
   output acs_ctl_t  acs_o
 );
 
-  assign rd_o  = '0;
-  assign acs_o = '0;
+  // V, B, R, C and U supported, no egress control
+  localparam logic [31:0] ACS_HEADER = {DPC_OFFSET, 4'h1, 16'h000D};
+  localparam logic [15:0] ACS_CAP    = 16'h001F;
+
+  localparam int unsigned CTL_SHIFT = 16;
+
+  acs_ctl_t ctl_q;
+  acs_ctl_t ctl_d;
+
+  // --------------------------------------------------------------------------
+  // Reads
+  // --------------------------------------------------------------------------
+  logic [31:0] cap_ctl_dw;
+
+  assign cap_ctl_dw = {11'h0, ctl_q.upstream_fwd, ctl_q.cpl_redirect, ctl_q.req_redirect,
+                       ctl_q.trans_block, ctl_q.src_valid, ACS_CAP};
+
+  function automatic logic [31:0] read_dw(input cfg_addr_t addr, input logic [31:0] cap_ctl);
+    unique case (addr)
+      CFG_ACS_HDR:     return ACS_HEADER;
+      CFG_ACS_CAP_CTL: return cap_ctl;
+      default:         return '0;
+    endcase
+  endfunction
+
+  assign rd_o.cfg  = read_dw(cfg_rd_addr_i, cap_ctl_dw);
+  assign rd_o.mgmt = read_dw(mgmt_rd_addr_i, cap_ctl_dw);
+
+  // --------------------------------------------------------------------------
+  // Writes
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the five enables of the merged image are taken.
+  logic [31:0] new_cap_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    new_cap_ctl = cap_ctl_dw;
+    if (cfg_wr_i.valid && cfg_wr_i.addr == CFG_ACS_CAP_CTL) begin
+      new_cap_ctl = merge_bytes(new_cap_ctl, cfg_wr_i.be, cfg_wr_i.data);
+    end
+    if (mgmt_wr_i.valid && mgmt_wr_i.addr == CFG_ACS_CAP_CTL) begin
+      new_cap_ctl = merge_bytes(new_cap_ctl, mgmt_wr_i.be, mgmt_wr_i.data);
+    end
+  end
+
+  always_comb begin
+    ctl_d.src_valid    = new_cap_ctl[CTL_SHIFT + 0];
+    ctl_d.trans_block  = new_cap_ctl[CTL_SHIFT + 1];
+    ctl_d.req_redirect = new_cap_ctl[CTL_SHIFT + 2];
+    ctl_d.cpl_redirect = new_cap_ctl[CTL_SHIFT + 3];
+    ctl_d.upstream_fwd = new_cap_ctl[CTL_SHIFT + 4];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_q <= '0;
+    end else if (hot_reset_i) begin
+      ctl_q <= '0;
+    end else begin
+      ctl_q <= ctl_d;
+    end
+  end
+
+  assign acs_o = ctl_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `GSW_ASSERT_KNOWN(acs_ctl_known, acs_o)
+  `GSW_COVER(acs_redirect_on, acs_o.req_redirect && acs_o.cpl_redirect)
 
 endmodule

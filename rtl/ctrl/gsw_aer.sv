@@ -8,6 +8,7 @@ module gsw_aer
   import gsw_pkg::*;
   import gsw_cfg_pkg::*;
   import gsw_ctrl_pkg::*;
+  import gsw_tlp_pkg::*;
 #(
   parameter int unsigned BRIDGE = 0
 ) (
@@ -25,7 +26,10 @@ module gsw_aer
   // Events
   input  port_err_t   port_err_i,
   input  logic        dpc_cor_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the reporting enables matter here.
   input  bridge_ctl_t ctl_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Message requests by severity, and unmasked uncorrectable errors
   output logic [2:0]  report_o,
@@ -33,9 +37,335 @@ module gsw_aer
   output logic        uncor_nonfatal_o
 );
 
-  assign rd_o             = '0;
-  assign report_o         = '0;
-  assign uncor_fatal_o    = 1'b0;
-  assign uncor_nonfatal_o = 1'b0;
+  localparam bit DOWNSTREAM = BRIDGE != UPSTREAM_PORT;
+
+  // --------------------------------------------------------------------------
+  // Register layout
+  // --------------------------------------------------------------------------
+  localparam int unsigned UNC_DL_PROTOCOL   = 4;
+  localparam int unsigned UNC_SURPRISE_DOWN = 5;
+  localparam int unsigned UNC_POISONED      = 12;
+  localparam int unsigned UNC_FC_PROTOCOL   = 13;
+  localparam int unsigned UNC_UNEXPECTED    = 16;
+  localparam int unsigned UNC_RX_OVERFLOW   = 17;
+  localparam int unsigned UNC_MALFORMED     = 18;
+  localparam int unsigned UNC_UNSUPPORTED   = 20;
+  localparam int unsigned UNC_ACS_VIOLATION = 21;
+
+  localparam int unsigned COR_RECEIVER      = 0;
+  localparam int unsigned COR_BAD_TLP       = 6;
+  localparam int unsigned COR_BAD_DLLP      = 7;
+  localparam int unsigned COR_ROLLOVER      = 8;
+  localparam int unsigned COR_TIMEOUT       = 12;
+  localparam int unsigned COR_ADVISORY      = 13;
+
+  localparam int unsigned FEP_W = 5;
+
+  typedef logic [31:0] err_bits_t;
+
+  localparam err_bits_t UNC_IMPLEMENTED = DOWNSTREAM ? 32'h0037_3030 : 32'h0037_3010;
+  localparam err_bits_t UNC_SEV_RESET   = DOWNSTREAM ? 32'h0006_2030 : 32'h0006_2010;
+  localparam err_bits_t UNC_WITH_HEADER = 32'h0037_1000;
+  localparam err_bits_t COR_IMPLEMENTED = 32'h0000_31C1;
+  localparam err_bits_t COR_MASK_RESET  = 32'h0000_2000;
+
+  localparam logic [31:0] AER_HEADER = {DOWNSTREAM ? ACS_OFFSET : 12'h000, 4'h2, 16'h0001};
+
+  // --------------------------------------------------------------------------
+  // Event decode
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    err_bits_t        unc;
+    err_bits_t        cor;
+    logic             non_posted;
+    logic             hdr_valid;
+    logic [3:0][31:0] hdr;
+    logic             dpc_cor;
+  } event_t;
+
+  event_t     event_d;
+  event_t     event_q;
+  logic [2:0] event_fmt;
+  logic [4:0] event_type;
+
+  assign {event_fmt, event_type} = port_err_i.hdr_log[0][31:24];
+
+  // Errors of one TLP are logged once, the first in this order
+  always_comb begin
+    event_d = '0;
+
+    if (port_err_i.rx_overflow) begin
+      event_d.unc[UNC_RX_OVERFLOW] = 1'b1;
+    end else if (port_err_i.malformed) begin
+      event_d.unc[UNC_MALFORMED] = 1'b1;
+    end else if (port_err_i.acs_violation) begin
+      event_d.unc[UNC_ACS_VIOLATION] = 1'b1;
+    end else if (port_err_i.unsupported) begin
+      event_d.unc[UNC_UNSUPPORTED] = 1'b1;
+    end else if (port_err_i.unexpected_cpl) begin
+      event_d.unc[UNC_UNEXPECTED] = 1'b1;
+    end else if (port_err_i.poisoned) begin
+      event_d.unc[UNC_POISONED] = 1'b1;
+    end
+
+    event_d.unc[UNC_DL_PROTOCOL]   = port_err_i.dl_protocol;
+    event_d.unc[UNC_SURPRISE_DOWN] = DOWNSTREAM && port_err_i.surprise_down;
+    event_d.unc[UNC_FC_PROTOCOL]   = port_err_i.fc_protocol;
+
+    event_d.cor[COR_RECEIVER] = port_err_i.receiver_error;
+    event_d.cor[COR_BAD_TLP]  = port_err_i.bad_tlp;
+    event_d.cor[COR_BAD_DLLP] = port_err_i.bad_dllp;
+    event_d.cor[COR_ROLLOVER] = port_err_i.replay_rollover;
+    event_d.cor[COR_TIMEOUT]  = port_err_i.replay_timeout;
+
+    event_d.hdr_valid  = port_err_i.hdr_log_valid;
+    event_d.hdr        = port_err_i.hdr_log;
+    event_d.non_posted = port_err_i.hdr_log_valid
+                         && tlp_class(event_fmt, event_type) == CLASS_NP;
+    event_d.dpc_cor    = dpc_cor_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else begin
+      event_q <= event_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sticky state
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    err_bits_t        unc_status;
+    err_bits_t        unc_mask;
+    err_bits_t        unc_severity;
+    err_bits_t        cor_status;
+    err_bits_t        cor_mask;
+    logic [FEP_W-1:0] first_error;
+    logic [3:0][31:0] hdr_log;
+  } aer_regs_t;
+
+  localparam aer_regs_t AER_REGS_RESET = '{
+    unc_severity: UNC_SEV_RESET,
+    cor_mask:     COR_MASK_RESET,
+    default:      '0
+  };
+
+  aer_regs_t regs_q;
+  aer_regs_t regs_d;
+
+  // --------------------------------------------------------------------------
+  // Register image and reads
+  // --------------------------------------------------------------------------
+  function automatic logic [31:0] read_dw(input cfg_addr_t addr, input aer_regs_t regs);
+    unique case (addr)
+      CFG_AER_HDR:          return AER_HEADER;
+      CFG_AER_UNC_STS:      return regs.unc_status;
+      CFG_AER_UNC_MASK:     return regs.unc_mask;
+      CFG_AER_UNC_SEV:      return regs.unc_severity;
+      CFG_AER_COR_STS:      return regs.cor_status;
+      CFG_AER_COR_MASK:     return regs.cor_mask;
+      CFG_AER_CAP_CTL:      return {27'h0, regs.first_error};
+      CFG_AER_HDR_LOG0:     return regs.hdr_log[0];
+      CFG_AER_HDR_LOG0 + 1: return regs.hdr_log[1];
+      CFG_AER_HDR_LOG0 + 2: return regs.hdr_log[2];
+      CFG_AER_HDR_LOG3:     return regs.hdr_log[3];
+      default:              return '0;
+    endcase
+  endfunction
+
+  assign rd_o.cfg  = read_dw(cfg_rd_addr_i, regs_q);
+  assign rd_o.mgmt = read_dw(mgmt_rd_addr_i, regs_q);
+
+  // --------------------------------------------------------------------------
+  // Writes
+  // --------------------------------------------------------------------------
+  function automatic logic [31:0] write_dw(input logic [31:0] current,
+                                           input cfg_addr_t   addr,
+                                           input cfg_wr_t     first,
+                                           input cfg_wr_t     last);
+    logic [31:0] value;
+    value = current;
+    if (first.valid && first.addr == addr) begin
+      value = merge_bytes(value, first.be, first.data);
+    end
+    if (last.valid && last.addr == addr) begin
+      value = merge_bytes(value, last.be, last.data);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] ones_written(input cfg_addr_t addr,
+                                               input cfg_wr_t   first,
+                                               input cfg_wr_t   last);
+    logic [31:0] ones;
+    ones = '0;
+    if (first.valid && first.addr == addr) begin
+      ones |= merge_bytes('0, first.be, first.data);
+    end
+    if (last.valid && last.addr == addr) begin
+      ones |= merge_bytes('0, last.be, last.data);
+    end
+    return ones;
+  endfunction
+
+  // Writes to a bridge held in reset are lost, sticky fields included
+  cfg_wr_t cfg_wr;
+  cfg_wr_t mgmt_wr;
+
+  always_comb begin
+    cfg_wr        = cfg_wr_i;
+    mgmt_wr       = mgmt_wr_i;
+    cfg_wr.valid  = cfg_wr_i.valid && !hot_reset_i;
+    mgmt_wr.valid = mgmt_wr_i.valid && !hot_reset_i;
+  end
+
+  err_bits_t unc_clear;
+  err_bits_t cor_clear;
+  err_bits_t new_unc_mask;
+  err_bits_t new_unc_severity;
+  err_bits_t new_cor_mask;
+
+  assign unc_clear        = ones_written(CFG_AER_UNC_STS, cfg_wr, mgmt_wr) & UNC_IMPLEMENTED;
+  assign cor_clear        = ones_written(CFG_AER_COR_STS, cfg_wr, mgmt_wr) & COR_IMPLEMENTED;
+  assign new_unc_mask     = write_dw(regs_q.unc_mask, CFG_AER_UNC_MASK, cfg_wr, mgmt_wr);
+  assign new_unc_severity = write_dw(regs_q.unc_severity, CFG_AER_UNC_SEV, cfg_wr, mgmt_wr);
+  assign new_cor_mask     = write_dw(regs_q.cor_mask, CFG_AER_COR_MASK, cfg_wr, mgmt_wr);
+
+  // --------------------------------------------------------------------------
+  // Classification
+  // --------------------------------------------------------------------------
+  err_bits_t unmasked;
+  err_bits_t advisory_cases;
+  err_bits_t advisory;
+  err_bits_t fatal;
+  err_bits_t nonfatal;
+  err_bits_t reportable;
+  err_bits_t cor_unmasked;
+  err_bits_t with_header;
+  logic      any_advisory;
+
+  always_comb begin
+    advisory_cases                    = '0;
+    advisory_cases[UNC_POISONED]      = 1'b1;
+    advisory_cases[UNC_UNEXPECTED]    = 1'b1;
+    advisory_cases[UNC_UNSUPPORTED]   = event_q.non_posted;
+    advisory_cases[UNC_ACS_VIOLATION] = event_q.non_posted;
+
+    // Unsupported Request reports only under its own enable
+    reportable                  = '1;
+    reportable[UNC_UNSUPPORTED] = ctl_i.ur_en;
+  end
+
+  assign unmasked     = event_q.unc & ~regs_q.unc_mask;
+  assign advisory     = unmasked & ~regs_q.unc_severity & advisory_cases;
+  assign fatal        = unmasked & regs_q.unc_severity;
+  assign nonfatal     = unmasked & ~regs_q.unc_severity & ~advisory_cases;
+  assign any_advisory = |advisory;
+  assign cor_unmasked = event_q.cor & ~regs_q.cor_mask;
+  assign with_header  = unmasked & UNC_WITH_HEADER;
+
+  // --------------------------------------------------------------------------
+  // First error pointer
+  // --------------------------------------------------------------------------
+  function automatic logic [FEP_W-1:0] lowest_bit(input err_bits_t bits);
+    logic [FEP_W-1:0] index;
+    index = '0;
+    for (int i = 31; i >= 0; i--) begin
+      if (bits[i]) begin
+        index = FEP_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  logic             pointer_free;
+  logic             take_pointer;
+  logic [FEP_W-1:0] new_pointer;
+  logic             take_header;
+
+  // The pointer is free once its status bit is clear, counting this cycle's clear
+  assign pointer_free = !(regs_q.unc_status[regs_q.first_error]
+                          && !unc_clear[regs_q.first_error]);
+  assign take_pointer = pointer_free && |unmasked;
+  assign new_pointer  = |with_header ? lowest_bit(with_header) : lowest_bit(unmasked);
+  assign take_header  = take_pointer && |with_header && event_q.hdr_valid;
+
+  // --------------------------------------------------------------------------
+  // Next state
+  // --------------------------------------------------------------------------
+  always_comb begin
+    regs_d = regs_q;
+
+    regs_d.unc_status   = (regs_q.unc_status & ~unc_clear) | event_q.unc;
+    regs_d.unc_mask     = new_unc_mask & UNC_IMPLEMENTED;
+    regs_d.unc_severity = new_unc_severity & UNC_IMPLEMENTED;
+    regs_d.cor_mask     = new_cor_mask & COR_IMPLEMENTED;
+
+    regs_d.cor_status               = (regs_q.cor_status & ~cor_clear) | event_q.cor;
+    regs_d.cor_status[COR_ADVISORY] = regs_d.cor_status[COR_ADVISORY] || any_advisory;
+
+    if (take_pointer) begin
+      regs_d.first_error = new_pointer;
+    end
+    if (take_header) begin
+      regs_d.hdr_log = event_q.hdr;
+    end
+  end
+
+  // Sticky: a hot reset leaves these alone
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regs_q <= AER_REGS_RESET;
+    end else begin
+      regs_q <= regs_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Message requests and containment triggers
+  // --------------------------------------------------------------------------
+  logic [2:0] report_d;
+  logic [2:0] report_q;
+  logic       uncor_fatal_q;
+  logic       uncor_nonfatal_q;
+
+  always_comb begin
+    report_d               = '0;
+    report_d[SEV_COR]      = ctl_i.cor_en
+                             && (|cor_unmasked || event_q.dpc_cor
+                                 || (any_advisory && !regs_q.cor_mask[COR_ADVISORY]));
+    report_d[SEV_NONFATAL] = (ctl_i.nonfatal_en || ctl_i.serr_en) && |(nonfatal & reportable);
+    report_d[SEV_FATAL]    = (ctl_i.fatal_en || ctl_i.serr_en) && |(fatal & reportable);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q         <= '0;
+      uncor_fatal_q    <= 1'b0;
+      uncor_nonfatal_q <= 1'b0;
+    end else begin
+      report_q         <= report_d;
+      uncor_fatal_q    <= |fatal;
+      uncor_nonfatal_q <= |nonfatal;
+    end
+  end
+
+  assign report_o         = report_q;
+  assign uncor_fatal_o    = uncor_fatal_q;
+  assign uncor_nonfatal_o = uncor_nonfatal_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `GSW_ASSERT_KNOWN(aer_event_known, event_q.unc | event_q.cor)
+  `GSW_ASSERT(aer_status_implemented, (regs_q.unc_status & ~UNC_IMPLEMENTED) == '0
+                                      && (regs_q.cor_status & ~COR_IMPLEMENTED) == '0)
+  `GSW_ASSERT(aer_one_header_error, $onehot0(event_q.unc & UNC_WITH_HEADER))
+  `GSW_ASSERT(aer_no_upstream_surprise, DOWNSTREAM || !regs_q.unc_status[UNC_SURPRISE_DOWN])
+  `GSW_ASSERT(aer_pointer_follows_error, take_pointer |=> regs_q.unc_status[regs_q.first_error])
+  `GSW_COVER(aer_pointer_held, !pointer_free && |unmasked)
+  `GSW_COVER(aer_advisory, any_advisory)
 
 endmodule

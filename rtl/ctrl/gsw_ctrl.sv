@@ -64,7 +64,10 @@ module gsw_ctrl
   input  logic         [NUM_PORTS-1:0]         int_tx_pop_i,
   output arb_cfg_t     [NUM_PORTS-1:0]         arb_cfg_o,
   output logic         [NUM_PORTS-1:0]         port_contained_o,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only downstream ports are contained, so entry 0 is never read.
   input  logic         [NUM_PORTS-1:0]         port_empty_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  core_count_t  [NUM_PORTS-1:0]         core_count_i
 );
 
@@ -94,7 +97,13 @@ module gsw_ctrl
   logic        [NUM_PORTS-1:0]       link_disable_q;
   logic        [NUM_PORTS-1:0]       contained;
   logic        [NUM_PORTS-1:0]       cpl_abort;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The upstream bridge has no slot and is never contained, so entry 0 of
+  // these is tied off or unread.
   logic        [NUM_PORTS-1:0]       slot_hold;
+  logic        [NUM_PORTS-1:0]       uncor_fatal;
+  logic        [NUM_PORTS-1:0]       uncor_nonfatal;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              upstream_active;
   logic        [7:0]                 internal_bus;
 
@@ -115,9 +124,8 @@ module gsw_ctrl
   msg_req_t    [NUM_UP_SOURCES-1:0]  up_req;
   logic        [NUM_UP_SOURCES-1:0]  up_ready;
   logic        [NUM_PORTS-1:0][2:0]  err_report;
-  logic        [NUM_PORTS-1:0]       uncor_fatal;
-  logic        [NUM_PORTS-1:0]       uncor_nonfatal;
   logic        [NUM_PORTS-1:0]       dpc_err_cor;
+  logic        [NUM_PORTS-1:0]       dpc_msg_trigger;
   logic        [NUM_PORTS-1:0][NUM_IRQ_SOURCES-1:0] irq;
   logic        [NUM_PORTS-1:0]       bridge_intx;
   logic        [NUM_PORTS-1:0]       intx_clear;
@@ -253,13 +261,14 @@ module gsw_ctrl
     );
 
     if (b == UPSTREAM_PORT) begin : g_upstream
-      assign ds_rd          = '0;
-      assign acs[b]         = '0;
-      assign contained[b]   = 1'b0;
-      assign cpl_abort[b]   = 1'b0;
-      assign dpc_err_cor[b] = 1'b0;
-      assign slot_hold[b]   = 1'b0;
-      assign irq[b]         = '0;
+      assign ds_rd              = '0;
+      assign acs[b]             = '0;
+      assign contained[b]       = 1'b0;
+      assign cpl_abort[b]       = 1'b0;
+      assign dpc_err_cor[b]     = 1'b0;
+      assign dpc_msg_trigger[b] = 1'b0;
+      assign slot_hold[b]       = 1'b0;
+      assign irq[b]             = '0;
     end else begin : g_downstream
       cap_rd_t acs_rd;
       cap_rd_t dpc_rd;
@@ -297,7 +306,8 @@ module gsw_ctrl
         .contained_o     (contained[b]),
         .cpl_abort_o     (cpl_abort[b]),
         .irq_o           (irq[b][IRQ_DPC]),
-        .err_cor_o       (dpc_err_cor[b])
+        .err_cor_o       (dpc_err_cor[b]),
+        .msg_trigger_o   (dpc_msg_trigger[b])
       );
 
       gsw_hotplug #(
@@ -342,14 +352,15 @@ module gsw_ctrl
   // Error messages and INTx aggregation
   // --------------------------------------------------------------------------
   gsw_err_msg u_err_msg (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .report_i  (err_report),
-    .ctl_i     (bridge_ctl),
-    .rx_msg_i  (err_msg),
-    .req_o     (up_req[UP_SRC_ERR]),
-    .ready_i   (up_ready[UP_SRC_ERR]),
-    .fwd_drop_o(err_fwd_drop)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .report_i     (err_report),
+    .ctl_i        (bridge_ctl),
+    .rx_msg_i     (err_msg),
+    .msg_trigger_i(dpc_msg_trigger),
+    .req_o        (up_req[UP_SRC_ERR]),
+    .ready_i      (up_ready[UP_SRC_ERR]),
+    .fwd_drop_o   (err_fwd_drop)
   );
 
   gsw_intx u_intx (

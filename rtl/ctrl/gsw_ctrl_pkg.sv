@@ -81,8 +81,8 @@ package gsw_ctrl_pkg;
   // Capability placement, byte offsets
   localparam logic [7:0]  PCIE_CAP_OFFSET = 8'h40;
   localparam logic [7:0]  MSI_CAP_OFFSET  = 8'h80;
-  localparam logic [11:0] VC_NEXT_OFFSET  = 12'h140;
   localparam logic [11:0] AER_OFFSET      = 12'h140;
+  localparam logic [11:0] VC_NEXT_OFFSET  = AER_OFFSET;
   localparam logic [11:0] ACS_OFFSET      = 12'h180;
   localparam logic [11:0] DPC_OFFSET      = 12'h1A0;
 

@@ -26,7 +26,10 @@ module gsw_dpc
   input  logic         uncor_fatal_i,
   input  logic         uncor_nonfatal_i,
   input  err_msg_t     rx_msg_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The port flags Surprise Down only from DL_Active, so its state is not needed.
   input  port_status_t port_status_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic         surprise_down_i,
 
   // Queues of the port in the buffer slice are empty
@@ -35,13 +38,222 @@ module gsw_dpc
   output logic         contained_o,
   output logic         cpl_abort_o,
   output logic         irq_o,
-  output logic         err_cor_o
+  output logic         err_cor_o,
+
+  // The received message of this cycle triggers, so it is not forwarded
+  output logic         msg_trigger_o
 );
 
-  assign rd_o        = '0;
-  assign contained_o = 1'b0;
-  assign cpl_abort_o = 1'b0;
-  assign irq_o       = 1'b0;
-  assign err_cor_o   = 1'b0;
+  // --------------------------------------------------------------------------
+  // Register layout
+  // --------------------------------------------------------------------------
+  localparam logic [31:0] DPC_HEADER = {12'h000, 4'h1, 16'h001D};
+  localparam logic [15:0] DPC_CAP    = 16'h0000;
+
+  localparam logic [1:0] TRIGGER_FATAL    = 2'b01;
+  localparam logic [1:0] TRIGGER_NONFATAL = 2'b10;
+
+  localparam logic [1:0] REASON_UNCOR    = 2'b00;
+  localparam logic [1:0] REASON_NONFATAL = 2'b01;
+  localparam logic [1:0] REASON_FATAL    = 2'b10;
+
+  // Control, reset by a hot reset
+  typedef struct packed {
+    logic [1:0] trigger_en;
+    logic       cpl_control;
+    logic       int_en;
+    logic       err_cor_en;
+  } dpc_ctl_t;
+
+  // Status and source, sticky
+  typedef struct packed {
+    logic        trigger;
+    logic [1:0]  reason;
+    logic        int_status;
+    logic [15:0] source_id;
+  } dpc_sts_t;
+
+  dpc_ctl_t ctl_q;
+  dpc_ctl_t ctl_d;
+  dpc_sts_t sts_q;
+  dpc_sts_t sts_d;
+  logic     contained_q;
+  logic     contained_d;
+
+  // --------------------------------------------------------------------------
+  // Reads
+  // --------------------------------------------------------------------------
+  logic [31:0] cap_ctl_dw;
+  logic [31:0] sts_src_dw;
+
+  assign cap_ctl_dw = {11'h0, ctl_q.err_cor_en, ctl_q.int_en, ctl_q.cpl_control,
+                       ctl_q.trigger_en, DPC_CAP};
+  assign sts_src_dw = {sts_q.source_id, 12'h0, sts_q.int_status, sts_q.reason, sts_q.trigger};
+
+  function automatic logic [31:0] read_dw(input cfg_addr_t   addr,
+                                          input logic [31:0] cap_ctl,
+                                          input logic [31:0] sts_src);
+    unique case (addr)
+      CFG_DPC_HDR:     return DPC_HEADER;
+      CFG_DPC_CAP_CTL: return cap_ctl;
+      CFG_DPC_STS_SRC: return sts_src;
+      default:         return '0;
+    endcase
+  endfunction
+
+  assign rd_o.cfg  = read_dw(cfg_rd_addr_i, cap_ctl_dw, sts_src_dw);
+  assign rd_o.mgmt = read_dw(mgmt_rd_addr_i, cap_ctl_dw, sts_src_dw);
+
+  // --------------------------------------------------------------------------
+  // Writes
+  // --------------------------------------------------------------------------
+  function automatic logic [31:0] write_dw(input logic [31:0] current,
+                                           input cfg_addr_t   addr,
+                                           input cfg_wr_t     first,
+                                           input cfg_wr_t     last);
+    logic [31:0] value;
+    value = current;
+    if (first.valid && first.addr == addr) begin
+      value = merge_bytes(value, first.be, first.data);
+    end
+    if (last.valid && last.addr == addr) begin
+      value = merge_bytes(value, last.be, last.data);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] ones_written(input cfg_addr_t addr,
+                                               input cfg_wr_t   first,
+                                               input cfg_wr_t   last);
+    logic [31:0] ones;
+    ones = '0;
+    if (first.valid && first.addr == addr) begin
+      ones |= merge_bytes('0, first.be, first.data);
+    end
+    if (last.valid && last.addr == addr) begin
+      ones |= merge_bytes('0, last.be, last.data);
+    end
+    return ones;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the writable fields of each merged image are taken.
+  logic [31:0] new_cap_ctl;
+  logic [31:0] sts_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign new_cap_ctl = write_dw(cap_ctl_dw, CFG_DPC_CAP_CTL, cfg_wr_i, mgmt_wr_i);
+  assign sts_clear   = ones_written(CFG_DPC_STS_SRC, cfg_wr_i, mgmt_wr_i);
+
+  // --------------------------------------------------------------------------
+  // Triggers
+  // --------------------------------------------------------------------------
+  logic       msg_here;
+  logic       msg_fatal;
+  logic       msg_nonfatal;
+  logic       fatal_en;
+  logic       nonfatal_en;
+  logic       own_trigger;
+  logic       trigger;
+  logic [1:0] trigger_reason;
+
+  assign msg_here     = rx_msg_i.valid && rx_msg_i.src == port_id_t'(BRIDGE);
+  assign msg_fatal    = msg_here && rx_msg_i.severity == SEV_FATAL;
+  assign msg_nonfatal = msg_here && rx_msg_i.severity == SEV_NONFATAL;
+
+  assign fatal_en    = ctl_q.trigger_en == TRIGGER_FATAL || ctl_q.trigger_en == TRIGGER_NONFATAL;
+  assign nonfatal_en = ctl_q.trigger_en == TRIGGER_NONFATAL;
+
+  assign own_trigger = fatal_en && (uncor_fatal_i || surprise_down_i)
+                       || nonfatal_en && uncor_nonfatal_i;
+
+  // Triggers are ignored while contained, also during the flush after a release
+  assign trigger = !contained_q && (own_trigger || fatal_en && msg_fatal
+                                    || nonfatal_en && msg_nonfatal);
+
+  assign msg_trigger_o = trigger && !own_trigger;
+
+  always_comb begin
+    if (own_trigger) begin
+      trigger_reason = REASON_UNCOR;
+    end else if (msg_fatal) begin
+      trigger_reason = REASON_FATAL;
+    end else begin
+      trigger_reason = REASON_NONFATAL;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Next state
+  // --------------------------------------------------------------------------
+  always_comb begin
+    ctl_d             = ctl_q;
+    ctl_d.trigger_en  = new_cap_ctl[17:16];
+    ctl_d.cpl_control = new_cap_ctl[18];
+    ctl_d.int_en      = new_cap_ctl[19];
+    ctl_d.err_cor_en  = new_cap_ctl[20];
+
+    // Writes to a bridge held in reset are lost, sticky fields included
+    sts_d = sts_q;
+    if (!hot_reset_i) begin
+      if (sts_clear[0]) begin
+        sts_d.trigger = 1'b0;
+      end
+      if (sts_clear[3]) begin
+        sts_d.int_status = 1'b0;
+      end
+    end
+
+    if (trigger) begin
+      sts_d.trigger    = 1'b1;
+      sts_d.reason     = trigger_reason;
+      sts_d.int_status = sts_q.int_status || ctl_q.int_en;
+      sts_d.source_id  = trigger_reason == REASON_UNCOR ? 16'h0000 : rx_msg_i.requester_id;
+    end
+
+    // Contained from a trigger until released and the port's queues are empty
+    contained_d = contained_q;
+    if (trigger) begin
+      contained_d = 1'b1;
+    end else if (!sts_d.trigger && port_empty_i) begin
+      contained_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_q <= '0;
+    end else if (hot_reset_i) begin
+      ctl_q <= '0;
+    end else begin
+      ctl_q <= ctl_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sts_q       <= '0;
+      contained_q <= 1'b0;
+      err_cor_o   <= 1'b0;
+    end else begin
+      sts_q       <= sts_d;
+      contained_q <= contained_d;
+      err_cor_o   <= trigger && ctl_q.err_cor_en;
+    end
+  end
+
+  assign contained_o = contained_q;
+  assign cpl_abort_o = ctl_q.cpl_control;
+  assign irq_o       = sts_q.trigger && ctl_q.int_en;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `GSW_ASSERT_KNOWN(dpc_contained_known, contained_o)
+  `GSW_ASSERT(dpc_trigger_contains, sts_q.trigger |-> contained_q)
+  `GSW_ASSERT(dpc_no_retrigger, contained_q |-> !trigger)
+  `GSW_ASSERT(dpc_reason_defined, sts_q.reason != 2'b11)
+  `GSW_COVER(dpc_release_waits, contained_q && !sts_q.trigger && !port_empty_i)
+  `GSW_COVER(dpc_error_while_contained, contained_q && own_trigger)
 
 endmodule
