@@ -50,8 +50,8 @@ Internal TLP source                   gsw_tlp_gen
 ===================================== ==============================================================
 
 The transmit credit gate sits in the core, beside the egress scheduler that
-issues TLPs, so that the credit check and the update of Credits Consumed happen
-in one local cycle. The port sends its partner's Credit Limits to the core
+issues TLPs, so that the credit check and the update of Credits Consumed stay
+local (section 1.6). The port sends its partner's Credit Limits to the core
 through a register stage. A credit limit therefore reaches the gate one cycle
 late, which only delays a send.
 
@@ -98,6 +98,30 @@ rows. With at most eight reads and eight tails this always finds a bank for
 every write while no bank is full. A write that finds none waits in a
 four-cell FIFO of its port and is granted ahead of reads next cycle. The wait
 is counted.
+
+The matching reads registers only, and its result is registered before it
+reaches a bank. Reads and writes for one bank access are therefore decided
+together, one cycle ahead, on one claim vector, so a bank never sees both.
+The bank pipeline is given below for a request presented in cycle *n*.
+
+======= =================================================================
+Cycle   Work
+======= =================================================================
+*n*     Claims, read grants and write matching; grants, rows, write
+        enables and write-data selects are registered
+*n* + 1 Bank access from those registers; the granted cell is written
+        from the head of its ingress FIFO, which is popped in this cycle
+*n* + 2 Read data reaches the engine from the RAM output, unregistered,
+        so the read latency from grant stays two cycles
+======= =================================================================
+
+While a grant is in flight, the ingress shows the scheduler the cell behind
+the granted one and its tail as it stands after that grant, so every matching
+sees the tails of the grants not yet written. The free map of each bank keeps
+two prefetched rows. A take reaches the map a cycle after its grant, and in
+that cycle the scheduler is shown the second row. A cell's progress is
+reported once it is written, so an engine reads it at *n* + 4 at the
+earliest.
 
 Cells of a packet are listed in groups of four. The descriptor names the cells
 of group 0, and the last cell of each group owns a link entry naming the next
@@ -189,6 +213,61 @@ The egress read engine works on issued TLPs in order. When a TLP must be
 nullified because its own data did not arrive in time, the engine drops every
 later TLP it has issued but not started, returns their credits, and every queue
 of that egress rewinds its issue pointer to its head.
+
+1.6.1 Issue Pipeline
+--------------------
+
+A TLP passes four registered stages from arbitration to issue, listed below,
+so that no path runs from the candidate select to the credit counters or from
+the credit check to the queue manager.
+
+======== ====================================================================
+Stage    Work
+======== ====================================================================
+Pick     VC, source and class arbitration on the registered eligibility
+Select   Candidate of the picked queue read from the queue manager
+Check    Partner credits checked against Credits Consumed
+Issue    Issue to the queue manager, record to the read engine and the
+         update of Credits Consumed
+======== ====================================================================
+
+The check adds the credits of the TLP in the issue stage when it has the same
+VC and type, because that TLP updates the counters only at the end of the
+cycle. A credit return in the check cycle is seen a cycle later, which only
+delays a send. A TLP leaves the pipeline unsent when the read engine freezes
+for a rewind, when the flush state of the port changes, or, in the issue stage,
+when its VC is no longer ready. Nothing is consumed or issued before the issue
+stage, so such a TLP owes no credits and its queue never saw it.
+
+A queue leaves the arbitration while it has a TLP in one of the stages, because
+its candidate changes only after the issue. The issue pipeline therefore
+issues one TLP a cycle from different queues, and one queue issues at most
+once in seven cycles, including the successor fetch from the link store. At
+0.547 beats a cycle a single queue keeps its egress busy with TLPs of four or
+more beats. Retires and rewinds reach the queue manager one cycle after the
+read engine decides them, in order, and the freeze after a rewind covers that
+cycle. Credit returns reach the credit gate one cycle after the read engine
+decides them, which only delays a send. The internal completer's drain issues
+to the queue manager one cycle after its pick and keeps that queue out of its
+own arbitration until then.
+
+1.6.2 Flush and Empty Ports
+---------------------------
+
+A port that is contained or not in DL_Active is flushed. Its scheduler issues
+every candidate without a credit check, and its read engine removes each one
+at the head once its ingress has ended, so a TLP is discarded only by walking
+its complete list. A good non-posted request goes to the internal completer
+(reason INT_FLUSHED when contained, INT_DOWN otherwise), posted requests and
+completions are dropped and counted, and TLPs whose ingress failed are
+discarded. TLPs routed to the port later, from any ingress or the internal TLP
+source, are handled the same way until the port is in DL_Active again.
+
+``port_empty_o[p]`` is asserted when nothing is held for egress port *p*: no
+descriptor between its arrival and its enqueue at any ingress, no entry in any
+queue of the port, no record in its read engine, no removal in progress, and no
+entry from the internal TLP source. Containment is released only once it is
+asserted. The output is registered.
 
 1.7 Data Link Layer
 ===================

@@ -9,8 +9,9 @@
 The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. A second review of the plan added the
-cases S1 to S4. Each finding below gives the failing case, its severity, the fix
-now in the design and the test or run that covers it. Test names are those of
+cases S1 to S4, and a review of the pipelining of the core slice for 450 MHz
+added P1 and P2. Each finding below gives the failing case, its severity, the
+fix now in the design and the test or run that covers it. Test names are those of
 ``dv/tests/tests.list`` and of the unit testbenches, and their results are in
 the README and the known issues.
 
@@ -104,4 +105,18 @@ the README and the known issues.
 |      | requester ID, so a drive's IDO completion    |           | the posted requests' requester IDs.          |                                    |
 |      | passed its own earlier posted write and the  |           |                                              |                                    |
 |      | host read stale data.                        |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| P1   | An underrun at cycle t while the next entry  | high      | Every stage drops its TLP on a freeze or a   | issue-pipeline model (planted      |
+|      | of the same queue sat in the issue stage:    |           | change of flush, and the issue stage also on | fault caught as an invariant);     |
+|      | that entry was still pushed, issued and      |           | a VC that is not ready. Nothing is consumed  | assertion no_issue_when_frozen     |
+|      | consumed in cycle t, outside the engine's    |           | or issued before the issue stage, and a push |                                    |
+|      | drop list, so it was sent ahead of the       |           | in the cycle a walk starts is part of that   |                                    |
+|      | resent TLP or issued twice with its credits  |           | walk.                                        |                                    |
+|      | consumed twice.                              |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| P2   | With the issue pipeline one queue issues     | medium    | The rate is stated for one queue: full link  | throughput; no test yet runs       |
+|      | once in seven cycles, so a single source of  |           | rate for TLPs of four beats or more, one TLP | 64-byte permutation writes         |
+|      | 64-byte writes per egress (three beats)      |           | a cycle per egress from different queues.    |                                    |
+|      | fills only 78% of the link, and two-beat     |           | The 97% target uses 256-byte writes.         |                                    |
+|      | TLPs 52%.                                    |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+

@@ -67,9 +67,13 @@ only records.
 
 ``dv/murphi/issue.m`` models one source, one egress port and one VC with a
 posted and a non-posted queue, one firing per clock cycle. In each cycle the
-ingress may enqueue, the scheduler issues at most one eligible TLP with the
-credit check and consume, the read engine sends, holds or underruns its oldest
-issued TLP, and the partner may free a buffer and return the credit. The queue
+ingress may enqueue, the scheduler picks at most one eligible queue, the read
+engine sends, holds or underruns its oldest issued TLP, and the partner may
+free a buffer and return the credit. A pick passes the select, check and issue
+stages of the RTL in the three cycles that follow. The check forwards the
+credits of the TLP in the issue stage, and the issue stage issues, records and
+consumes. An underrun empties all three stages, and a queue is not picked
+while it has a TLP in one of them. The queue
 has a commit head, an issue pointer and a successor register that is loaded
 from the link store (seen one cycle late) or from an enqueue that lands behind
 the last issued entry in the same or a later cycle. The header credit counters
@@ -91,8 +95,9 @@ Credit balance                      Credits available, held by the partner and i
 Freedom from deadlock               rumur's stuttering check, with runs restarting
 =================================== ==============================================================
 
-The model explores 4,717 states. Each of the faults below, planted in a copy of
-the model, is caught, which shows that the properties can fail.
+The model explores 14,631 states (``make model``). Each of the faults below,
+planted in a copy of the model, is caught, which shows that the properties can
+fail.
 
 =========================================================== ==========================
 Planted fault                                               Caught as
@@ -101,9 +106,13 @@ Successor register loaded only from the link store          Deadlock
 Non-posted barrier ignored                                  Ordering assertion
 Credit check skipped                                        Credit balance invariant
 Rewind without returning the credits of dropped TLPs        Credit balance invariant
+Issue stage kept through an underrun                        Issue pointer invariant
 =========================================================== ==========================
 
 The model leaves out data credits, completions, relaxed and ID-based ordering,
-more than one source, and VC and port arbitration. Completions obey the same
+more than one source, and VC and port arbitration. With one queue per credit
+type, two TLPs of one type are never in the check and issue stages together,
+so the forward in the check is not exercised here. It is covered by the
+assertions on the Credits Consumed counters in the RTL. Completions obey the same
 barrier as non-posted requests, and the other sources only add candidates to
 the same arbitration.

@@ -3,9 +3,11 @@
 -- ============================================================================
 
 -- One source, one destination and one VC, with a posted and a non-posted
--- queue. Every firing is one clock cycle: the enqueue, the scheduler's issue,
+-- queue. Every firing is one clock cycle: the enqueue, the scheduler's pick,
 -- the read engine's outcome for its oldest TLP and the partner's credit
--- release are chosen together and all registers update at once.
+-- release are chosen together and all registers update at once. A pick
+-- reads its candidate in the next cycle, is checked against the credit
+-- counters in the cycle after, and is issued and consumed in the third.
 
 const
   NUM_P      : 3;     -- posted TLPs enqueued in one run
@@ -41,6 +43,11 @@ var
   flight      : array [0..IN_FLIGHT-1] of flight_t;
   flight_len  : 0..IN_FLIGHT;
 
+  -- pick, check and issue stages
+  pick_s      : choice_t;
+  chk_s       : choice_t;
+  iss_s       : choice_t;
+
   -- credit gate and partner
   limit       : array [class_t] of cnt_t;
   consumed    : array [class_t] of cnt_t;
@@ -57,15 +64,33 @@ begin
   if c = 0 then return NUM_P; else return NUM_NP; end;
 end;
 
-function credit_ok(c : class_t) : boolean;
+function in_pipe(c : class_t) : boolean;
 begin
-  -- (CL - (CC + 1)) mod 2^n <= 2^(n-1)
-  return (limit[c] + 2 * CNT_MOD - consumed[c] - 1) % CNT_MOD <= CNT_MOD / 2;
+  return pick_s = c + 1 | chk_s = c + 1 | iss_s = c + 1;
+end;
+
+function staged() : 0..3;
+var n : 0..3;
+begin
+  n := 0;
+  if pick_s != 0 then n := n + 1; end;
+  if chk_s != 0 then n := n + 1; end;
+  if iss_s != 0 then n := n + 1; end;
+  return n;
+end;
+
+function credit_ok(c : class_t) : boolean;
+var fwd : 0..1;
+begin
+  -- the TLP in the issue stage consumes in this cycle, so it is forwarded:
+  -- (CL - (CC + 1 + fwd)) mod 2^n <= 2^(n-1)
+  if iss_s = c + 1 then fwd := 1; else fwd := 0; end;
+  return (limit[c] + 2 * CNT_MOD - consumed[c] - 1 - fwd) % CNT_MOD <= CNT_MOD / 2;
 end;
 
 function eligible(c : class_t) : boolean;
 begin
-  if !issue_valid[c] | flight_len = IN_FLIGHT | !credit_ok(c) then
+  if !issue_valid[c] | in_pipe(c) | flight_len + staged() >= IN_FLIGHT then
     return false;
   end;
   if c = 1 then
@@ -90,6 +115,9 @@ begin
   undefine barrier;
   undefine flight;
   flight_len := 0;
+  pick_s := 0;
+  chk_s := 0;
+  iss_s := 0;
   nullifies_left := NULLIFIES;
 end;
 
@@ -104,7 +132,7 @@ rule "cycle"
   (release = 0 | held[release - 1] > 0) &
   (outcome = WAIT | flight_len > 0) &
   (outcome != UNDERRUN | nullifies_left > 0) &
-  -- the scheduler issues whenever a candidate is eligible
+  -- the scheduler picks whenever a candidate is eligible
   (pick = 0 -> !eligible(0) & !eligible(1)) &
   (pick != 0 -> eligible(pick - 1))
 ==>
@@ -115,6 +143,7 @@ var
   lands    : boolean;
   next_valid : array [class_t] of boolean;
   next_at    : array [class_t] of count_t;
+  next_iss   : choice_t;
 begin
   rewind := false;
   for k : class_t do
@@ -151,22 +180,32 @@ begin
     rewind := true;
   end;
 
-  -- Scheduler: issue with the credit check and consume in the same cycle
-  if pick != 0 & !rewind then
-    c := pick - 1;
+  -- Credit check of the candidate picked two cycles ago, before this
+  -- cycle's consume reaches the counters
+  next_iss := 0;
+  if chk_s != 0 & !rewind then
+    if credit_ok(chk_s - 1) then
+      next_iss := chk_s;
+    end;
+  end;
+
+  -- Issue stage: push, consume and queue update. An underrun in this cycle
+  -- drops it together with the earlier stages.
+  if iss_s != 0 & !rewind then
+    c := iss_s - 1;
     flight[flight_len].class := c;
     flight[flight_len].index := issue_at[c];
     flight_len := flight_len + 1;
     consumed[c] := (consumed[c] + 1) % CNT_MOD;
     next_at[c] := issue_at[c] + 1;
     -- successor from the link store read, or from an enqueue behind it now
-    lands := new_entry = pick & enq[c] = issue_at[c] + 1;
+    lands := new_entry = iss_s & enq[c] = issue_at[c] + 1;
     next_valid[c] := link_seen[c] > issue_at[c] + 1 | lands;
   end;
 
   -- Successor register waiting for an enqueue on the last issued entry
   for k : class_t do
-    if !rewind & !(pick != 0 & pick - 1 = k) & !issue_valid[k] then
+    if !rewind & !(iss_s != 0 & iss_s - 1 = k) & !issue_valid[k] then
       if new_entry = k + 1 & enq[k] = issue_at[k] then
         next_valid[k] := true;
       end;
@@ -194,6 +233,17 @@ begin
   if release != 0 then
     held[release - 1]  := held[release - 1] - 1;
     limit[release - 1] := (limit[release - 1] + 1) % CNT_MOD;
+  end;
+
+  -- Stages move on; an underrun empties them
+  if rewind then
+    pick_s := 0;
+    chk_s := 0;
+    iss_s := 0;
+  else
+    iss_s := next_iss;
+    chk_s := pick_s;
+    pick_s := pick;
   end;
 
   for k : class_t do

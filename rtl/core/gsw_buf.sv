@@ -110,6 +110,7 @@ module gsw_buf
   row_cnt_t   [NUM_BANKS-1:0]             free_rows;
   logic       [NUM_BANKS-1:0]             bank_we;
   logic       [NUM_BANKS-1:0][PORT_W-1:0] bank_writer;
+  logic       [NUM_BANKS-1:0][ROW_W-1:0]  bank_wr_row;
   logic       [NUM_BANKS-1:0]             bank_re;
   logic       [NUM_BANKS-1:0][ROW_W-1:0]  bank_rd_row;
 
@@ -130,6 +131,7 @@ module gsw_buf
     .cell_rd_gnt_o(cell_rd_gnt_o),
     .bank_we_o    (bank_we),
     .bank_writer_o(bank_writer),
+    .bank_wr_row_o(bank_wr_row),
     .bank_re_o    (bank_re),
     .bank_rd_row_o(bank_rd_row)
   );
@@ -139,7 +141,7 @@ module gsw_buf
     .rst_ni       (rst_ni),
     .bank_we_i    (bank_we),
     .bank_writer_i(bank_writer),
-    .wr_row_i     (next_row),
+    .wr_row_i     (bank_wr_row),
     .wr_data_i    (wr_data),
     .bank_re_i    (bank_re),
     .rd_row_i     (bank_rd_row),
@@ -279,7 +281,7 @@ module gsw_buf
   end
 
   always_comb begin
-    free_cells = $countones(u_free.row_valid_q);
+    free_cells = $countones(u_free.row_valid_q) + $countones(u_free.spare_valid_q);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       free_cells += $countones(u_free.map_q[bank]);
     end

@@ -12,13 +12,13 @@ module gsw_buf_banks
   input  logic                                     clk_i,
   input  logic                                     rst_ni,
 
-  // Writes
+  // Writes, one cycle after their grant
   input  logic         [NUM_BANKS-1:0]             bank_we_i,
   input  logic         [NUM_BANKS-1:0][PORT_W-1:0] bank_writer_i,
   input  logic         [NUM_BANKS-1:0][ROW_W-1:0]  wr_row_i,
   input  beat_data_t   [NUM_PORTS-1:0]             wr_data_i,
 
-  // Reads
+  // Reads, one cycle after their grant
   input  logic         [NUM_BANKS-1:0]             bank_re_i,
   input  logic         [NUM_BANKS-1:0][ROW_W-1:0]  rd_row_i,
   input  cell_req_t    [NUM_PORTS-1:0]             cell_rd_i,
@@ -52,31 +52,38 @@ module gsw_buf_banks
   // Response pipeline
   // ==========================================================================
 
-  logic         [NUM_PORTS-1:0]             pend_q;
-  logic         [NUM_PORTS-1:0][BANK_W-1:0] pend_bank_q;
-  cell_rd_rsp_t [NUM_PORTS-1:0]             rsp_q;
+  // A read granted in cycle n accesses its bank in n+1, and the RAM output
+  // goes to the engine unregistered in n+2, which keeps BUF_RD_LATENCY at two
+  logic [NUM_PORTS-1:0]             access_q;
+  logic [NUM_PORTS-1:0][BANK_W-1:0] access_bank_q;
+  logic [NUM_PORTS-1:0]             out_q;
+  logic [NUM_PORTS-1:0][BANK_W-1:0] out_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend_q      <= '0;
-      pend_bank_q <= '0;
-      rsp_q       <= '0;
+      access_q      <= '0;
+      access_bank_q <= '0;
+      out_q         <= '0;
+      out_bank_q    <= '0;
     end else begin
       for (int reader = 0; reader < NUM_PORTS; reader++) begin
-        pend_q[reader]      <= cell_rd_gnt_i[reader];
-        pend_bank_q[reader] <= cell_rd_i[reader].addr.bank;
-        rsp_q[reader].valid <= pend_q[reader];
-        if (pend_q[reader]) begin
-          rsp_q[reader].data <= rdata[pend_bank_q[reader]];
-        end
+        access_q[reader]      <= cell_rd_gnt_i[reader];
+        access_bank_q[reader] <= cell_rd_i[reader].addr.bank;
+        out_q[reader]         <= access_q[reader];
+        out_bank_q[reader]    <= access_bank_q[reader];
       end
     end
   end
 
-  assign cell_rd_o = rsp_q;
+  always_comb begin
+    for (int reader = 0; reader < NUM_PORTS; reader++) begin
+      cell_rd_o[reader].valid = out_q[reader];
+      cell_rd_o[reader].data  = rdata[out_bank_q[reader]];
+    end
+  end
 
   for (genvar reader = 0; reader < NUM_PORTS; reader++) begin : g_check
-    `GSW_ASSERT(read_bank_enabled, !cell_rd_gnt_i[reader] || bank_re_i[cell_rd_i[reader].addr.bank])
+    `GSW_ASSERT(read_bank_enabled, !access_q[reader] || bank_re_i[access_bank_q[reader]])
   end
 
 endmodule

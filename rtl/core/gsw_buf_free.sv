@@ -14,14 +14,14 @@ module gsw_buf_free
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
 
-  // Row taken by this cycle's write
+  // Row written this cycle, granted in the cycle before
   input  logic       [NUM_BANKS-1:0]            take_i,
 
   // Cells returned this cycle
   input  logic       [NUM_FREE-1:0]             free_valid_i,
   input  cell_addr_t [NUM_FREE-1:0]             free_addr_i,
 
-  // Next free row per bank and its ranking count
+  // First row per bank not yet granted, and its ranking count
   output logic       [NUM_BANKS-1:0]            row_valid_o,
   output logic       [NUM_BANKS-1:0][ROW_W-1:0] next_row_o,
   output row_cnt_t   [NUM_BANKS-1:0]            free_rows_o
@@ -36,6 +36,8 @@ module gsw_buf_free
   row_map_t [NUM_BANKS-1:0]                          map_q;
   logic     [NUM_BANKS-1:0]                          row_valid_q;
   logic     [NUM_BANKS-1:0][ROW_W-1:0]               next_row_q;
+  logic     [NUM_BANKS-1:0]                          spare_valid_q;
+  logic     [NUM_BANKS-1:0][ROW_W-1:0]               spare_row_q;
   logic     [NUM_BANKS-1:0][CHUNKS-1:0][CHUNK_W-1:0] chunk_q;
   row_cnt_t [NUM_BANKS-1:0]                          count_q;
 
@@ -68,9 +70,15 @@ module gsw_buf_free
     return sum;
   endfunction
 
+  // Two rows are prefetched per bank. A take arrives a cycle after its grant,
+  // so in that cycle the scheduler is shown the spare row, and the map only
+  // has to refill one row a cycle behind a registered take.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic [ROW_W-1:0] first_free;
     logic             any_free;
+    logic             keep_valid;
+    logic [ROW_W-1:0] keep_row;
+    logic             keep_spare;
     logic             load;
     row_map_t         claim;
 
@@ -83,22 +91,38 @@ module gsw_buf_free
       .index_o(first_free)
     );
 
-    assign load     = !row_valid_q[bank] || take_i[bank];
-    assign claim    = (load && any_free) ? (row_map_t'(1) << first_free) : '0;
+    assign keep_valid = take_i[bank] ? spare_valid_q[bank] : row_valid_q[bank];
+    assign keep_row   = take_i[bank] ? spare_row_q[bank] : next_row_q[bank];
+    assign keep_spare = !take_i[bank] && spare_valid_q[bank];
+    assign load       = !keep_valid || !keep_spare;
+    assign claim      = (load && any_free) ? (row_map_t'(1) << first_free) : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        map_q[bank]       <= '1;
-        row_valid_q[bank] <= 1'b0;
-        next_row_q[bank]  <= '0;
+        map_q[bank]         <= '1;
+        row_valid_q[bank]   <= 1'b0;
+        next_row_q[bank]    <= '0;
+        spare_valid_q[bank] <= 1'b0;
+        spare_row_q[bank]   <= '0;
       end else begin
         map_q[bank] <= (map_q[bank] | returned[bank]) & ~claim;
-        if (load) begin
-          row_valid_q[bank] <= any_free;
-          next_row_q[bank]  <= first_free;
+        if (!keep_valid) begin
+          row_valid_q[bank]   <= any_free;
+          next_row_q[bank]    <= first_free;
+          spare_valid_q[bank] <= 1'b0;
+        end else begin
+          row_valid_q[bank] <= 1'b1;
+          next_row_q[bank]  <= keep_row;
+          if (!keep_spare) begin
+            spare_valid_q[bank] <= any_free;
+            spare_row_q[bank]   <= first_free;
+          end
         end
       end
     end
+
+    assign row_valid_o[bank] = take_i[bank] ? spare_valid_q[bank] : row_valid_q[bank];
+    assign next_row_o[bank]  = take_i[bank] ? spare_row_q[bank] : next_row_q[bank];
 
     // Ranking count, two cycles behind the map
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -109,17 +133,18 @@ module gsw_buf_free
         for (int chunk = 0; chunk < CHUNKS; chunk++) begin
           chunk_q[bank][chunk] <= CHUNK_W'($countones(map_q[bank][chunk*CHUNK_BITS+:CHUNK_BITS]));
         end
-        count_q[bank] <= chunk_sum(chunk_q[bank], row_valid_q[bank]);
+        count_q[bank] <= chunk_sum(chunk_q[bank], row_valid_q[bank])
+                         + row_cnt_t'(spare_valid_q[bank]);
       end
     end
 
     `GSW_ASSERT(take_has_row, !take_i[bank] || row_valid_q[bank])
+    `GSW_ASSERT(spare_behind_row, !spare_valid_q[bank] || row_valid_q[bank])
     `GSW_ASSERT(no_double_free, (returned[bank] & map_q[bank]) == '0)
     `GSW_ASSERT(no_free_of_prefetch, !(row_valid_q[bank] && returned[bank][next_row_q[bank]]))
+    `GSW_ASSERT(no_free_of_spare, !(spare_valid_q[bank] && returned[bank][spare_row_q[bank]]))
   end
 
-  assign row_valid_o = row_valid_q;
-  assign next_row_o  = next_row_q;
   assign free_rows_o = count_q;
 
   // ==========================================================================

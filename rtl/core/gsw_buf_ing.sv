@@ -161,31 +161,91 @@ module gsw_buf_ing
   wr_cell_t cell_in;
   wr_cell_t head;
   logic     cell_full;
-  logic     cell_empty;
   logic     cell_pop;
+  logic     ask_valid;
 
   assign cell_in.data  = arrival.data;
   assign cell_in.last  = arrival.last;
   assign cell_in.index = cell_index;
   assign cell_in.idx   = cell_idx;
 
-  // FIFO occupancy is not needed, so count_o stays open on every FIFO here.
-  /* verilator lint_off PINCONNECTEMPTY */
-  gsw_fifo #(
-    .DEPTH(CELL_FIFO_DEPTH),
-    .T    (wr_cell_t)
-  ) u_cell_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .push_i (arrival.valid),
-    .data_i (cell_in),
-    .full_o (cell_full),
-    .pop_i  (cell_pop),
-    .data_o (head),
-    .empty_o(cell_empty),
-    .count_o()
-  );
+  // The bank scheduler grants a cell a cycle after it asks, and the cell is
+  // written from the FIFO head in the cycle the grant arrives. Meanwhile the
+  // scheduler already matches the next cell, so the FIFO shows the cell behind
+  // a granted head, and the tail as it stands after that grant. The flags it
+  // shows are registered for both outcomes of the grant, so the matching
+  // starts from a two-way select.
+  localparam int unsigned CELL_PTR_W  = $clog2(CELL_FIFO_DEPTH);
+  localparam int unsigned CELL_FILL_W = $clog2(CELL_FIFO_DEPTH + 1);
+
+  typedef logic [CELL_PTR_W-1:0] cell_ptr_t;
+
+  wr_cell_t                   cells_q [CELL_FIFO_DEPTH];
+  logic [CELL_FIFO_DEPTH-1:0] tail_flag_q;
+  logic [CELL_FIFO_DEPTH-1:0] last_flag_q;
+  cell_ptr_t                  cell_rd_q;
+  cell_ptr_t                  cell_wr_q;
+  logic [CELL_FILL_W-1:0]     cell_count_q;
+  logic                       ask_prev_q;
+  logic                       head_valid_q;
+  logic                       head_tail_q;
+  logic                       head_last_q;
+  logic                       next_valid_q;
+  logic                       next_tail_q;
+
+  logic                       in_tail;
+  cell_ptr_t                  rd_next;
+  logic [CELL_FILL_W-1:0]     count_next;
+
+  assign in_tail    = (cell_index[1:0] == 2'd3) && !arrival.last;
+  assign rd_next    = cell_rd_q + cell_ptr_t'(cell_pop);
+  assign count_next = cell_count_q + CELL_FILL_W'(arrival.valid) - CELL_FILL_W'(cell_pop);
+
+  function automatic logic flag_at(logic [CELL_FIFO_DEPTH-1:0] flags, logic in_flag,
+                                   cell_ptr_t at, logic push, cell_ptr_t push_at);
+    return (push && (at == push_at)) ? in_flag : flags[at];
+  endfunction
+
+  assign cell_full = cell_count_q == CELL_FILL_W'(CELL_FIFO_DEPTH);
+  assign cell_pop  = wr_gnt_i;
+  assign head      = cells_q[cell_rd_q];
+  assign ask_valid = wr_gnt_i ? next_valid_q : head_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (arrival.valid) begin
+      cells_q[cell_wr_q] <= cell_in;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_flag_q  <= '0;
+      last_flag_q  <= '0;
+      cell_rd_q    <= '0;
+      cell_wr_q    <= '0;
+      cell_count_q <= '0;
+      ask_prev_q   <= 1'b0;
+      head_valid_q <= 1'b0;
+      head_tail_q  <= 1'b0;
+      head_last_q  <= 1'b0;
+      next_valid_q <= 1'b0;
+      next_tail_q  <= 1'b0;
+    end else begin
+      if (arrival.valid) begin
+        tail_flag_q[cell_wr_q] <= in_tail;
+        last_flag_q[cell_wr_q] <= arrival.last;
+      end
+      cell_wr_q    <= cell_wr_q + cell_ptr_t'(arrival.valid);
+      cell_rd_q    <= rd_next;
+      cell_count_q <= count_next;
+      ask_prev_q   <= ask_valid;
+      head_valid_q <= count_next != '0;
+      head_tail_q  <= flag_at(tail_flag_q, in_tail, rd_next, arrival.valid, cell_wr_q);
+      head_last_q  <= flag_at(last_flag_q, arrival.last, rd_next, arrival.valid, cell_wr_q);
+      next_valid_q <= count_next > CELL_FILL_W'(1);
+      next_tail_q  <= flag_at(tail_flag_q, in_tail, rd_next + 1'b1, arrival.valid, cell_wr_q);
+    end
+  end
 
   logic [1:0] slot;
   logic       group_end;
@@ -194,17 +254,16 @@ module gsw_buf_ing
   assign slot       = head.index[1:0];
   assign group_end  = slot == 2'd3;
   assign link_due   = (head.index >= cell_idx_t'(GROUP_CELLS)) && (group_end || head.last);
-  assign wr_valid_o = !cell_empty;
-  assign wr_tail_o  = group_end && !head.last;
+  assign wr_valid_o = ask_valid;
+  assign wr_tail_o  = wr_gnt_i ? next_tail_q : head_tail_q;
   assign wr_data_o  = head.data;
-  assign cell_pop   = wr_valid_o && wr_gnt_i;
 
   // Group and tail state
   group_t     group_q;
   group_t     group0_q;
   logic       tail_valid_q;
   cell_addr_t tail_q;
-  logic       wait_q;
+  logic       wait_now;
   link_wr_t   link_wr_q;
   list_wr_t   list_wr_q;
 
@@ -229,11 +288,9 @@ module gsw_buf_ing
       group0_q     <= '0;
       tail_valid_q <= 1'b0;
       tail_q       <= '0;
-      wait_q       <= 1'b0;
       link_wr_q    <= '0;
       list_wr_q    <= '0;
     end else begin
-      wait_q          <= wr_valid_o && !wr_gnt_i;
       link_wr_q.valid <= cell_pop && link_due;
       list_wr_q.valid <= cell_pop && (group_end || head.last);
       if (cell_pop) begin
@@ -260,10 +317,23 @@ module gsw_buf_ing
     end
   end
 
-  assign wr_wait_o      = wait_q;
-  assign write_wait_o   = wait_q;
-  assign tail_valid_o   = tail_valid_q;
-  assign tail_bank_o    = tail_q.bank;
+  // A cell that asked last cycle and got no grant has waited
+  assign wait_now     = ask_prev_q && !wr_gnt_i;
+  assign wr_wait_o    = wait_now;
+  assign write_wait_o = wait_now;
+
+  always_comb begin
+    tail_valid_o = tail_valid_q;
+    tail_bank_o  = tail_q.bank;
+    if (cell_pop && head_tail_q) begin
+      tail_valid_o = 1'b1;
+      tail_bank_o  = wr_addr_i.bank;
+    end else if (cell_pop && head_last_q) begin
+      tail_valid_o = 1'b0;
+    end
+  end
+
+
   assign link_wr_o      = link_wr_q;
   assign list_wr_o      = list_wr_q;
   assign cell_written_o = cell_pop;
@@ -308,6 +378,8 @@ module gsw_buf_ing
   assign cells_in.cells = cell_cnt_t'(head.index) + 1'b1;
   assign cells_push     = cell_pop && head.last;
 
+  // FIFO occupancy is not needed, so count_o stays open on every FIFO here
+  /* verilator lint_off PINCONNECTEMPTY */
   gsw_fifo #(
     .DEPTH(DESC_FIFO_DEPTH),
     .T    (group0_rec_t)
@@ -518,7 +590,11 @@ module gsw_buf_ing
   `GSW_ASSERT(alloc_ready, !alloc_take_o || alloc_valid_i)
   `GSW_ASSERT(split_closes_previous, !split || close_now)
   `GSW_ASSERT(unended_bound, unended_q != '1)
-  `GSW_ASSERT(cell_fifo_room, !(arrival.valid && cell_full))
+  `GSW_ASSERT(cell_fifo_room, !(arrival.valid && cell_full && !cell_pop))
+  `GSW_ASSERT(grant_has_cell, !cell_pop || (cell_count_q != '0))
+  `GSW_ASSERT(head_flags_match, !head_valid_q
+                                || ((head_tail_q == (group_end && !head.last))
+                                    && (head_last_q == head.last)))
   `GSW_ASSERT(end_after_close, !(end_i.valid && !close_now && unended_q == '0 && !fill))
   `GSW_ASSERT(fill_has_desc, !fill || seen_desc)
   `GSW_ASSERT(desc_fifo_room, !(desc_i.valid && desc_full))

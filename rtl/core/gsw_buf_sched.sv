@@ -12,7 +12,7 @@ module gsw_buf_sched
   input  logic                                   clk_i,
   input  logic                                   rst_ni,
 
-  // Writers, one per source
+  // Writers, one per source, with grants a cycle after the request
   input  logic       [NUM_PORTS-1:0]             wr_valid_i,
   input  logic       [NUM_PORTS-1:0]             wr_tail_i,
   input  logic       [NUM_PORTS-1:0]             wr_wait_i,
@@ -30,9 +30,10 @@ module gsw_buf_sched
   input  cell_req_t  [NUM_PORTS-1:0]             cell_rd_i,
   output logic       [NUM_PORTS-1:0]             cell_rd_gnt_o,
 
-  // Bank controls
+  // Bank controls, registered; bank_we_o also takes the row from the free map
   output logic       [NUM_BANKS-1:0]             bank_we_o,
   output logic       [NUM_BANKS-1:0][PORT_W-1:0] bank_writer_o,
+  output logic       [NUM_BANKS-1:0][ROW_W-1:0]  bank_wr_row_o,
   output logic       [NUM_BANKS-1:0]             bank_re_o,
   output logic       [NUM_BANKS-1:0][ROW_W-1:0]  bank_rd_row_o
 );
@@ -230,6 +231,9 @@ module gsw_buf_sched
     end
   end
 
+  logic       [NUM_PORTS-1:0] gnt;
+  cell_addr_t [NUM_PORTS-1:0] gnt_addr;
+
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       logic [BANK_W-1:0] bank;
@@ -240,9 +244,9 @@ module gsw_buf_sched
         bank |= pick[port][pos] ? order_q[pos] : '0;
         row  |= pick[port][pos] ? row_s[pos] : '0;
       end
-      wr_gnt_o[port]       = own_bank[port] || (|pick[port]);
-      wr_addr_o[port].bank = bank;
-      wr_addr_o[port].row  = row;
+      gnt[port]           = own_bank[port] || (|pick[port]);
+      gnt_addr[port].bank = bank;
+      gnt_addr[port].row  = row;
     end
   end
 
@@ -250,17 +254,50 @@ module gsw_buf_sched
   // Bank controls
   // ==========================================================================
 
+  // Grants and read picks of this cycle drive the banks in the next cycle,
+  // so the 256-bit write mux and the RAM pins start from registers. Reads
+  // and writes for that access cycle are decided together here, on one claim
+  // vector, so a bank never sees both.
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] bank_hit;
+  logic [NUM_BANKS-1:0]                take;
+  logic [NUM_BANKS-1:0][PORT_W-1:0]    writer;
+  logic [NUM_BANKS-1:0]                read_now;
+  logic [NUM_BANKS-1:0][ROW_W-1:0]     read_row;
+
+  // Bank hits are formed from the rank positions and the registered order,
+  // not from the encoded bank number, to keep the decode off the matching
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] order_is;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] tail_is;
 
   always_comb begin
-    bank_hit      = '0;
-    bank_we_o     = '0;
-    bank_writer_o = '0;
+    for (int pos = 0; pos < NUM_BANKS; pos++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        order_is[pos][bank] = order_q[pos] == BANK_W'(bank);
+      end
+    end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (wr_gnt_o[port]) begin
-        bank_hit[wr_addr_o[port].bank][port] = 1'b1;
-        bank_we_o[wr_addr_o[port].bank]      = 1'b1;
-        bank_writer_o[wr_addr_o[port].bank]  = PORT_W'(port);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        tail_is[port][bank] = tail_bank_i[port] == BANK_W'(bank);
+      end
+    end
+  end
+
+  always_comb begin
+    bank_hit = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        bank_hit[bank][port] = own_bank[port] && tail_is[port][bank];
+        for (int pos = 0; pos < NUM_BANKS; pos++) begin
+          bank_hit[bank][port] |= pick[port][pos] && order_is[pos][bank];
+        end
+      end
+    end
+    take   = '0;
+    writer = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      take[bank] = |bank_hit[bank];
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        writer[bank] |= bank_hit[bank][port] ? PORT_W'(port) : '0;
       end
     end
   end
@@ -281,13 +318,36 @@ module gsw_buf_sched
       .gnt_valid_o(any)
     );
 
-    assign bank_re_o[bank]     = any && read_ok[bank];
-    assign bank_rd_row_o[bank] = cell_rd_i[reader].addr.row;
+    assign read_now[bank] = any && read_ok[bank];
+    assign read_row[bank] = cell_rd_i[reader].addr.row;
 
     `GSW_ASSERT(one_writer, $onehot0(bank_hit[bank]))
-    `GSW_ASSERT(write_has_row, !bank_we_o[bank] || row_valid_i[bank])
-    `GSW_ASSERT(read_or_write, !(bank_we_o[bank] && bank_re_o[bank]))
-    `GSW_ASSERT(write_respects_claim, !(bank_we_o[bank] && claimed[bank] && !writes_first))
+    `GSW_ASSERT(write_has_row, !take[bank] || row_valid_i[bank])
+    `GSW_ASSERT(read_or_write, !(take[bank] && read_now[bank]))
+    `GSW_ASSERT(write_respects_claim, !(take[bank] && claimed[bank] && !writes_first))
+    `GSW_ASSERT(access_single, !(bank_we_o[bank] && bank_re_o[bank]))
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_gnt_o      <= '0;
+      wr_addr_o     <= '0;
+      bank_we_o     <= '0;
+      bank_writer_o <= '0;
+      bank_wr_row_o <= '0;
+      bank_re_o     <= '0;
+      bank_rd_row_o <= '0;
+    end else begin
+      wr_gnt_o      <= gnt;
+      wr_addr_o     <= gnt_addr;
+      bank_we_o     <= take;
+      bank_writer_o <= writer;
+      bank_re_o     <= read_now;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        bank_wr_row_o[bank] <= next_row_i[bank];
+        bank_rd_row_o[bank] <= read_row[bank];
+      end
+    end
   end
 
   always_comb begin
@@ -305,16 +365,17 @@ module gsw_buf_sched
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     `GSW_ASSERT(tail_write_avoids_tails,
-                !(wr_gnt_o[port] && wr_tail_i[port]
-                  && tail_here[wr_addr_o[port].bank]
-                  && !(tail_valid_i[port] && tail_bank_i[port] == wr_addr_o[port].bank)))
-    `GSW_ASSERT(grant_only_valid, !wr_gnt_o[port] || wr_valid_i[port])
+                !(gnt[port] && wr_tail_i[port]
+                  && tail_here[gnt_addr[port].bank]
+                  && !(tail_valid_i[port] && tail_bank_i[port] == gnt_addr[port].bank)))
+    `GSW_ASSERT(grant_only_valid, !gnt[port] || wr_valid_i[port])
+    `GSW_ASSERT(grant_hits_bank, !gnt[port] || bank_hit[gnt_addr[port].bank][port])
     `GSW_ASSERT(read_grant_requested, !cell_rd_gnt_o[port] || cell_rd_i[port].valid)
   end
 
   `GSW_ASSERT(tails_distinct, $countones(tail_valid_i) == $countones(tail_here))
-  `GSW_COVER(write_waits, |(wr_valid_i & ~wr_gnt_o))
+  `GSW_COVER(write_waits, |(wr_valid_i & ~gnt))
   `GSW_COVER(tail_reuse, |own_bank)
-  `GSW_COVER(eight_writes, &wr_gnt_o)
+  `GSW_COVER(eight_writes, &gnt)
 
 endmodule

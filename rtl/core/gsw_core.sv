@@ -40,8 +40,6 @@ module gsw_core
   import gsw_core_pkg::*;
   import gsw_egr_pkg::*;
 
-  assign port_empty_o = '0;
-
   // --------------------------------------------------------------------------
   // Buffer
   // --------------------------------------------------------------------------
@@ -101,6 +99,7 @@ module gsw_core
   posted_ret_t    [NUM_ENGINES-1:0] posted_ret;
   fin_query_t     [NUM_ENGINES-1:0] fin_query;
   fin_state_t     [NUM_ENGINES-1:0] fin_state;
+  logic           [NUM_ENGINES-1:0] queues_empty;
   order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       enq_cnt;
   order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       ret_cnt;
   logic           [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       id_uniform;
@@ -118,6 +117,7 @@ module gsw_core
     .posted_ret_i(posted_ret),
     .fin_query_i (fin_query),
     .fin_state_o (fin_state),
+    .queues_empty_o(queues_empty),
     .enq_cnt_o   (enq_cnt),
     .ret_cnt_o   (ret_cnt),
     .id_uniform_o(id_uniform),
@@ -148,6 +148,7 @@ module gsw_core
   logic     [NUM_PORTS-1:0] handoff_ready;
   logic     [NUM_PORTS-1:0] flush_q;
   logic     [NUM_PORTS-1:0] contained_q;
+  logic     [NUM_PORTS-1:0] engine_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,7 +233,8 @@ module gsw_core
       .handoff_o      (handoff[port]),
       .handoff_ready_i(handoff_ready[port]),
       .posted_drop_o  (posted_drop),
-      .cpl_drop_o     (cpl_drop)
+      .cpl_drop_o     (cpl_drop),
+      .idle_o         (engine_idle[port])
     );
 
     always_comb begin
@@ -240,6 +242,66 @@ module gsw_core
       count_o[port].posted_drop  = posted_drop;
       count_o[port].cpl_drop     = cpl_drop;
       count_o[port].write_wait   = write_wait[port];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Empty egress ports
+  // --------------------------------------------------------------------------
+  // A descriptor is counted from its arrival until its enqueue, because the
+  // ingress can hold it several cycles while its group 0 cells are placed.
+  localparam int unsigned PEND_W = 4;
+
+  typedef logic [PEND_W-1:0] pend_cnt_t;
+
+  pend_cnt_t [NUM_PORTS-1:0][NUM_PORTS-1:0] pend_q;
+  logic      [NUM_PORTS-1:0]                pend_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+    end else begin
+      for (int src = 0; src < NUM_PORTS; src++) begin
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          logic arrive;
+          logic leave;
+          arrive = ing_desc_i[src].valid && (ing_desc_i[src].desc.dest == DEST_W'(dest));
+          leave  = enq[src].valid && (enq[src].desc.dest == DEST_W'(dest));
+          pend_q[src][dest] <= pend_q[src][dest] + PEND_W'(arrive) - PEND_W'(leave);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pend_any = '0;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (pend_q[src][dest] != '0) begin
+          pend_any[dest] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_empty_o <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        port_empty_o[port] <= queues_empty[port] && engine_idle[port] && !pend_any[port]
+                              && !int_tx_i[port].valid;
+      end
+    end
+  end
+
+  for (genvar src = 0; src < NUM_PORTS; src++) begin : g_pend_check
+    for (genvar dest = 0; dest < NUM_PORTS; dest++) begin : g_dest
+      `GSW_ASSERT(pend_no_wrap, pend_q[src][dest] != '1)
+      `GSW_ASSERT(pend_no_underflow,
+                  !(enq[src].valid && (enq[src].desc.dest == DEST_W'(dest))
+                    && (pend_q[src][dest] == '0)
+                    && !(ing_desc_i[src].valid && (ing_desc_i[src].desc.dest == DEST_W'(dest)))))
     end
   end
 

@@ -120,6 +120,17 @@ package gsw_egr_pkg;
     logic bad;
   } fin_state_t;
 
+  // Candidate between the pick and the issue
+  typedef struct packed {
+    logic       valid;
+    logic       flush;
+    logic       internal;
+    port_id_t   src;
+    vc_id_t     vc;
+    tlp_class_e cls;
+    qm_entry_t  entry;
+  } issue_stage_t;
+
   // --------------------------------------------------------------------------
   // Issued TLP record of one egress engine
   // --------------------------------------------------------------------------

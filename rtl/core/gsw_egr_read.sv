@@ -59,7 +59,10 @@ module gsw_egr_read
 
   // Events
   output logic                            posted_drop_o,
-  output logic                            cpl_drop_o
+  output logic                            cpl_drop_o,
+
+  // No record held and nothing being removed
+  output logic                            idle_o
 );
 
   localparam int unsigned WAIT_W            = $clog2(UNDERRUN_WAIT + 1);
@@ -120,6 +123,11 @@ module gsw_egr_read
   // Retirement
   logic       retire_take;
   logic       hd_take;
+
+  // Queue manager events, registered on their way out
+  qm_sel_t     retire;
+  qm_rewind_t  rewind;
+  posted_ret_t posted_ret;
 
   assign rec_count_o = count_q;
 
@@ -547,15 +555,15 @@ module gsw_egr_read
   assign walk_seen   = (INFLIGHT_W + 1)'(walk_offset) < str_count_q;
 
   always_comb begin
-    rewind_o     = '0;
-    walk_ret     = '0;
-    truncate     = walk_step && walk_last;
+    rewind   = '0;
+    walk_ret = '0;
+    truncate = walk_step && walk_last;
     if (walk_step && queued_q[walk_ptr_q]) begin
-      rewind_o.valid = !walk_rec.internal;
-      rewind_o.src   = walk_rec.src;
-      rewind_o.vc    = walk_rec.vc;
-      rewind_o.cls   = walk_rec.cls;
-      rewind_o.entry = walk_rec.entry;
+      rewind.valid = !walk_rec.internal;
+      rewind.src   = walk_rec.src;
+      rewind.vc    = walk_rec.vc;
+      rewind.cls   = walk_rec.cls;
+      rewind.entry = walk_rec.entry;
     end
     walk_ret.valid        = walk_step && credit_q[walk_ptr_q] && walk_rec.consumed;
     walk_ret.epoch        = walk_rec.epoch;
@@ -564,7 +572,14 @@ module gsw_egr_read
     walk_ret.data_credits = walk_rec.entry.data_credits;
   end
 
-  assign credit_ret_o = walk_step ? walk_ret : stream_ret;
+  // Returns reach the credit gate a cycle late, which only delays a send
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_ret_o <= '0;
+    end else begin
+      credit_ret_o <= walk_step ? walk_ret : stream_ret;
+    end
+  end
   assign freeze_o     = walk_step || (|freeze_tail_q) || pnull_q;
 
   // ==========================================================================
@@ -676,16 +691,16 @@ module gsw_egr_read
   end
 
   always_comb begin
-    retire_o       = '0;
-    retire_o.valid = ret_release && !ret_rec.internal;
-    retire_o.src   = ret_rec.src;
-    retire_o.vc    = ret_rec.vc;
-    retire_o.cls   = ret_rec.cls;
+    retire       = '0;
+    retire.valid = ret_release && !ret_rec.internal;
+    retire.src   = ret_rec.src;
+    retire.vc    = ret_rec.vc;
+    retire.cls   = ret_rec.cls;
 
-    posted_ret_o       = '0;
-    posted_ret_o.valid = ret_release && !ret_rec.internal && (ret_rec.cls == CLASS_P);
-    posted_ret_o.src   = ret_rec.src;
-    posted_ret_o.vc    = ret_rec.vc;
+    posted_ret       = '0;
+    posted_ret.valid = ret_release && !ret_rec.internal && (ret_rec.cls == CLASS_P);
+    posted_ret.src   = ret_rec.src;
+    posted_ret.vc    = ret_rec.vc;
 
     int_tx_pop_o = ret_release && ret_rec.internal;
     int_clear_o  = int_tx_pop_o || (walk_step && walk_rec.internal && queued_q[walk_ptr_q]);
@@ -796,6 +811,23 @@ module gsw_egr_read
       end
     end
   end
+
+  // The queue manager sees retires and rewinds a cycle late, in their order.
+  // The freeze after a walk covers that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_o     <= '0;
+      rewind_o     <= '0;
+      posted_ret_o <= '0;
+    end else begin
+      retire_o     <= retire;
+      rewind_o     <= rewind;
+      posted_ret_o <= posted_ret;
+    end
+  end
+
+  assign idle_o = (count_q == '0) && (st_q == ST_HEAD) && !handoff_q.valid
+                  && !head_discard_q.valid;
 
   // ==========================================================================
   // Assertions

@@ -47,31 +47,44 @@ module gsw_egr_sched
   // --------------------------------------------------------------------------
   // Credit gate
   // --------------------------------------------------------------------------
+  // A pick reads its candidate in the next cycle (chk_q), is checked against
+  // the credit counters in the cycle after (issue_q), and is issued, pushed
+  // and consumed from issue_q in the third. No path runs from the candidate
+  // select to the counters, or from the check to the queue manager.
   logic                                                check_ok;
+  logic                                                fwd;
   logic                                                consume;
   logic        [NUM_VCS-1:0]                           epoch;
   logic        [NUM_VCS-1:0][NUM_CLASSES-1:0]          hdr_avail;
   logic        [NUM_VCS-1:0][NUM_CLASSES-1:0][TLP_CREDIT_W:0] data_avail;
 
-  qm_sel_t     pick_q;
-  logic        pick_flush_q;
-  qm_entry_t   pick_entry;
-  logic        pick_live;
+  qm_sel_t      pick_q;
+  logic         pick_flush_q;
+  issue_stage_t chk_q;
+  issue_stage_t issue_q;
+
+  assign fwd = issue_q.valid && !issue_q.flush
+            && (issue_q.vc == chk_q.vc) && (issue_q.cls == chk_q.cls);
 
   gsw_fc_gate u_gate (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .limit_i      (fc_limit_i),
-    .check_valid_i(pick_live && !pick_flush_q),
-    .check_vc_i   (pick_q.vc),
-    .check_cls_i  (pick_q.cls),
-    .check_data_i (pick_entry.data_credits),
-    .check_ok_o   (check_ok),
-    .consume_i    (consume),
-    .epoch_o      (epoch),
-    .ret_i        (credit_ret_i),
-    .hdr_avail_o  (hdr_avail),
-    .data_avail_o (data_avail)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .limit_i       (fc_limit_i),
+    .check_valid_i (chk_q.valid && !chk_q.flush),
+    .check_vc_i    (chk_q.vc),
+    .check_cls_i   (chk_q.cls),
+    .check_data_i  (chk_q.entry.data_credits),
+    .fwd_i         (fwd),
+    .fwd_data_i    (issue_q.entry.data_credits),
+    .check_ok_o    (check_ok),
+    .consume_i     (consume),
+    .consume_vc_i  (issue_q.vc),
+    .consume_cls_i (issue_q.cls),
+    .consume_data_i(issue_q.entry.data_credits),
+    .epoch_o       (epoch),
+    .ret_i         (credit_ret_i),
+    .hdr_avail_o   (hdr_avail),
+    .data_avail_o  (data_avail)
   );
 
   // --------------------------------------------------------------------------
@@ -96,6 +109,13 @@ module gsw_egr_sched
   // --------------------------------------------------------------------------
   // Eligibility, registered
   // --------------------------------------------------------------------------
+  // A queue stays out of the arbitration while its pick is in one of the
+  // three stages, because its candidate changes only after the issue
+  function automatic logic in_stage(logic valid, port_id_t src, vc_id_t vc, tlp_class_e cls,
+                                    port_id_t src_at, vc_id_t vc_at, tlp_class_e cls_at);
+    return valid && (src == src_at) && (vc == vc_at) && (cls == cls_at);
+  endfunction
+
   queue_mask_t elig_q;
   logic        elig_flush_q;
   queue_mask_t elig_next;
@@ -114,11 +134,21 @@ module gsw_egr_sched
           logic        order_ok;
           logic        credit_ok;
           logic        issued_now;
+          port_id_t    src_at;
+          vc_id_t      vc_at;
+          tlp_class_e  cls_at;
           order_cnt_t  gap;
           tlp_credit_t need;
 
-          issued_now = issuing && (pick_q.src == PORT_W'(slot)) && (pick_q.vc == VC_W'(vc))
-                    && (pick_q.cls == tlp_class_e'(cls));
+          src_at     = PORT_W'(slot);
+          vc_at      = VC_W'(vc);
+          cls_at     = tlp_class_e'(cls);
+          issued_now = in_stage(pick_q.valid, pick_q.src, pick_q.vc, pick_q.cls,
+                                src_at, vc_at, cls_at)
+                    || in_stage(chk_q.valid, chk_q.src, chk_q.vc, chk_q.cls,
+                                src_at, vc_at, cls_at)
+                    || in_stage(issue_q.valid, issue_q.src, issue_q.vc, issue_q.cls,
+                                src_at, vc_at, cls_at);
           if (slot == PORT) begin
             present  = int_present && (int_tx_i.desc.egr_vc == VC_W'(vc))
                     && (int_tx_i.desc.cls == tlp_class_e'(cls));
@@ -191,7 +221,8 @@ module gsw_egr_sched
   logic                                               vc_wrr_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign room = (rec_count_i + (INFLIGHT_W + 1)'(pick_q.valid)) < (INFLIGHT_W + 1)'(MAX_INFLIGHT);
+  assign room = (rec_count_i + (INFLIGHT_W + 1)'(pick_q.valid) + (INFLIGHT_W + 1)'(chk_q.valid)
+                 + (INFLIGHT_W + 1)'(issue_q.valid)) < (INFLIGHT_W + 1)'(MAX_INFLIGHT);
 
   always_comb begin
     req = (freeze_i || !room || (elig_flush_q != flush_i)) ? '0 : elig_q;
@@ -274,41 +305,77 @@ module gsw_egr_sched
   end
 
   // --------------------------------------------------------------------------
-  // Issue: check, consume, record
+  // Candidate select
   // --------------------------------------------------------------------------
-  logic pick_internal;
-  logic pick_present;
+  logic      pick_internal;
+  logic      pick_present;
+  logic      pick_live;
+  qm_cand_t  pick_cand;
+  qm_entry_t pick_entry;
 
   assign pick_internal = pick_q.src == PORT_W'(PORT);
-  qm_cand_t pick_cand;
-
   assign pick_cand     = cand_i[pick_q.src][pick_q.vc][pick_q.cls];
   assign pick_present  = pick_internal ? int_present : pick_cand.valid;
   assign pick_entry    = pick_internal ? int_entry : pick_cand.entry;
   assign pick_live     = pick_q.valid && !freeze_i && pick_present && (pick_flush_q == flush_i);
 
-  assign consume = pick_live && !pick_flush_q && check_ok;
-  assign issuing = pick_live && (pick_flush_q || check_ok);
+  // --------------------------------------------------------------------------
+  // Credit check, then issue
+  // --------------------------------------------------------------------------
+  // Each stage drops its candidate on a freeze or a change of flush, and the
+  // last one also on a VC that went down. Nothing is consumed or issued before
+  // the last stage, so a dropped candidate owes no credits and its queue never
+  // saw it.
+  logic chk_live;
+  logic issue_live;
+
+  assign chk_live   = chk_q.valid && !freeze_i && (chk_q.flush == flush_i)
+                   && (chk_q.flush || check_ok);
+  assign issue_live = issue_q.valid && !freeze_i && (issue_q.flush == flush_i)
+                   && (issue_q.flush || fc_limit_i.vc_ready[issue_q.vc]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_q   <= '0;
+      issue_q <= '0;
+    end else begin
+      chk_q.valid    <= pick_live;
+      chk_q.flush    <= pick_flush_q;
+      chk_q.internal <= pick_internal;
+      chk_q.src      <= pick_q.src;
+      chk_q.vc       <= pick_q.vc;
+      chk_q.cls      <= pick_q.cls;
+      chk_q.entry    <= pick_entry;
+      issue_q        <= chk_q;
+      issue_q.valid  <= chk_live;
+    end
+  end
+
+  assign consume = issue_live && !issue_q.flush;
+  assign issuing = issue_live;
 
   always_comb begin
-    issue_o       = pick_q;
-    issue_o.valid = issuing && !pick_internal;
+    issue_o       = '0;
+    issue_o.valid = issuing && !issue_q.internal;
+    issue_o.src   = issue_q.src;
+    issue_o.vc    = issue_q.vc;
+    issue_o.cls   = issue_q.cls;
 
-    rec_push_o    = issuing;
-    rec_o.internal = pick_internal;
-    rec_o.flush    = pick_flush_q;
+    rec_push_o     = issuing;
+    rec_o.internal = issue_q.internal;
+    rec_o.flush    = issue_q.flush;
     rec_o.consumed = consume;
-    rec_o.epoch    = epoch[pick_q.vc];
-    rec_o.src      = pick_q.src;
-    rec_o.vc       = pick_q.vc;
-    rec_o.cls      = pick_q.cls;
-    rec_o.entry    = pick_entry;
+    rec_o.epoch    = epoch[issue_q.vc];
+    rec_o.src      = issue_q.src;
+    rec_o.vc       = issue_q.vc;
+    rec_o.cls      = issue_q.cls;
+    rec_o.entry    = issue_q.entry;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       int_issued_q <= 1'b0;
-    end else if (issuing && pick_internal) begin
+    end else if (issuing && issue_q.internal) begin
       int_issued_q <= 1'b1;
     end else if (int_clear_i) begin
       int_issued_q <= 1'b0;
@@ -318,16 +385,18 @@ module gsw_egr_sched
   // Ordering barrier holds for every request or completion that issues
   order_cnt_t issue_gap;
 
-  assign issue_gap = ret_cnt_i[pick_q.src][pick_q.vc] - pick_entry.barrier;
+  assign issue_gap = ret_cnt_i[issue_q.src][issue_q.vc] - issue_q.entry.barrier;
 
   `GSW_ASSERT(barrier_met_at_issue,
-              !(issuing && !pick_flush_q && !pick_internal && (pick_q.cls != CLASS_P)
-                && !((pick_q.cls == CLASS_CPL) && pick_entry.relaxed) && !pick_entry.id_ordered)
+              !(issuing && !issue_q.flush && !issue_q.internal && (issue_q.cls != CLASS_P)
+                && !((issue_q.cls == CLASS_CPL) && issue_q.entry.relaxed)
+                && !issue_q.entry.id_ordered)
               || !issue_gap[ORDER_CNT_W-1])
   `GSW_ASSERT(pick_still_present,
               !(pick_q.valid && !freeze_i && (pick_flush_q == flush_i)) || pick_present)
   `GSW_ASSERT(no_issue_when_full, !issuing || (rec_count_i < (INFLIGHT_W + 1)'(MAX_INFLIGHT)))
-  `GSW_ASSERT(no_issue_on_idle_vc, !issuing || pick_flush_q || fc_limit_i.vc_ready[pick_q.vc])
+  `GSW_ASSERT(no_issue_on_idle_vc, !issuing || issue_q.flush || fc_limit_i.vc_ready[issue_q.vc])
+  `GSW_ASSERT(no_issue_when_frozen, !(freeze_i && (issuing || consume)))
   `GSW_ASSERT(int_clear_only_issued, !int_clear_i || int_issued_q)
 
 endmodule

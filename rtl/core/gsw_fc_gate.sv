@@ -14,13 +14,20 @@ module gsw_fc_gate
   // Credit Limits from the port
   input  fc_limit_t                                               limit_i,
 
-  // Check and consume
+  // Check of a candidate, with the consume of the cycle forwarded
   input  logic                                                    check_valid_i,
   input  vc_id_t                                                  check_vc_i,
   input  tlp_class_e                                              check_cls_i,
   input  tlp_credit_t                                             check_data_i,
+  input  logic                                                    fwd_i,
+  input  tlp_credit_t                                             fwd_data_i,
   output logic                                                    check_ok_o,
+
+  // Consume of a checked candidate, a cycle after its check
   input  logic                                                    consume_i,
+  input  vc_id_t                                                  consume_vc_i,
+  input  tlp_class_e                                              consume_cls_i,
+  input  tlp_credit_t                                             consume_data_i,
   output logic [NUM_VCS-1:0]                                      epoch_o,
 
   // Returned credits
@@ -42,15 +49,22 @@ module gsw_fc_gate
   // --------------------------------------------------------------------------
   // Authoritative check
   // --------------------------------------------------------------------------
+  // The consume of the candidate checked in the cycle before lands on the
+  // counters only at the end of this cycle, so it is added here. A return in
+  // this cycle is seen a cycle late, which only delays a send.
+  hdr_credit_t  hdr_need;
+  data_credit_t data_need;
   hdr_credit_t  hdr_left;
   data_credit_t data_left;
   logic         hdr_ok;
   logic         data_ok;
 
+  assign hdr_need  = HDR_CREDIT_W'(1) + HDR_CREDIT_W'(fwd_i);
+  assign data_need = DATA_CREDIT_W'(check_data_i) + (fwd_i ? DATA_CREDIT_W'(fwd_data_i) : '0);
   assign hdr_left  = limit_i.hdr_limit[check_vc_i][check_cls_i]
-                   - (hdr_used_q[check_vc_i][check_cls_i] + 1'b1);
+                   - (hdr_used_q[check_vc_i][check_cls_i] + hdr_need);
   assign data_left = limit_i.data_limit[check_vc_i][check_cls_i]
-                   - (data_used_q[check_vc_i][check_cls_i] + DATA_CREDIT_W'(check_data_i));
+                   - (data_used_q[check_vc_i][check_cls_i] + data_need);
 
   assign hdr_ok  = limit_i.hdr_infinite[check_vc_i][check_cls_i]
                 || (hdr_left <= HDR_CREDIT_W'(HDR_HALF));
@@ -72,10 +86,11 @@ module gsw_fc_gate
       data_credit_t data_take;
       data_credit_t data_give;
 
-      assign take = consume_i && (check_vc_i == VC_W'(vc)) && (check_cls_i == tlp_class_e'(cls));
+      assign take = consume_i && (consume_vc_i == VC_W'(vc))
+                 && (consume_cls_i == tlp_class_e'(cls));
       assign give = ret_i.valid && (ret_i.vc == VC_W'(vc)) && (ret_i.cls == tlp_class_e'(cls))
                  && (ret_i.epoch == epoch_q[vc]);
-      assign data_take = take ? DATA_CREDIT_W'(check_data_i) : '0;
+      assign data_take = take ? DATA_CREDIT_W'(consume_data_i) : '0;
       assign data_give = give ? DATA_CREDIT_W'(ret_i.data_credits) : '0;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,6 +157,6 @@ module gsw_fc_gate
 
   assign epoch_o = epoch_q;
 
-  `GSW_ASSERT(consume_only_checked, !consume_i || check_ok_o)
+  `GSW_ASSERT(consume_on_ready_vc, !consume_i || limit_i.vc_ready[consume_vc_i])
 
 endmodule

@@ -62,6 +62,7 @@ module gsw_int_drain
   queue_mask_t elig_next;
   logic        issuing;
   qm_sel_t     pick;
+  qm_sel_t     issue_q;
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -82,13 +83,20 @@ module gsw_int_drain
     if (issuing) begin
       elig_next[pick.src][pick.vc][pick.cls] = 1'b0;
     end
+    if (issue_q.valid) begin
+      elig_next[issue_q.src][issue_q.vc][issue_q.cls] = 1'b0;
+    end
   end
 
+  // The issue reaches the queue manager a cycle after the pick, and the
+  // queue stays out of the arbitration until its candidate has moved on
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      elig_q <= '0;
+      elig_q  <= '0;
+      issue_q <= '0;
     end else begin
-      elig_q <= elig_next;
+      elig_q  <= elig_next;
+      issue_q <= pick;
     end
   end
 
@@ -145,7 +153,7 @@ module gsw_int_drain
   end
 
   assign issuing         = take_queue;
-  assign issue_o         = pick;
+  assign issue_o         = issue_q;
   assign handoff_ready_o = take_handoff ? handoff_gnt : '0;
 
   // --------------------------------------------------------------------------

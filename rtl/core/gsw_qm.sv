@@ -24,6 +24,7 @@ module gsw_qm
   input  posted_ret_t    [NUM_ENGINES-1:0]                          posted_ret_i,
   input  fin_query_t     [NUM_ENGINES-1:0]                          fin_query_i,
   output fin_state_t     [NUM_ENGINES-1:0]                          fin_state_o,
+  output logic           [NUM_ENGINES-1:0]                          queues_empty_o,
 
   // Ordering counts
   output order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0] enq_cnt_o,
@@ -74,7 +75,8 @@ module gsw_qm
       .cand_o       (cand_o[engine]),
       .issue_i      (issue_i[engine]),
       .retire_i     (retire_i[engine]),
-      .rewind_i     (rewind_i[engine])
+      .rewind_i     (rewind_i[engine]),
+      .empty_o      (queues_empty_o[engine])
     );
   end
 

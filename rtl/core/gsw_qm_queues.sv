@@ -28,7 +28,10 @@ module gsw_qm_queues
   output qm_cand_array_t                  cand_o,
   input  qm_sel_t                         issue_i,
   input  qm_sel_t                         retire_i,
-  input  qm_rewind_t                      rewind_i
+  input  qm_rewind_t                      rewind_i,
+
+  // No entry in any queue of this engine
+  output logic                            empty_o
 );
 
   typedef enum logic [1:0] {
@@ -110,8 +113,10 @@ module gsw_qm_queues
   assign retire_queue = queue_of(retire_i.src, retire_i.vc, retire_i.cls);
   assign rewind_queue = queue_of(rewind_i.src, rewind_i.vc, rewind_i.cls);
 
-  assign issue_needs_fetch = issue_i.valid
-                          && (count_q[issue_queue] > QCOUNT_W'(issued_q[issue_queue]) + 1'b1);
+  // Formed from the per-queue compares, not from a wide select of the counts
+  logic [NUM_QUEUES-1:0] issue_follows;
+
+  assign issue_needs_fetch = |issue_follows;
 
   // --------------------------------------------------------------------------
   // Successor fetch
@@ -120,7 +125,6 @@ module gsw_qm_queues
   queue_idx_t          fetch_queue_q;
   logic                rsp_valid_q;
   queue_idx_t          rsp_queue_q;
-  logic                fetch_live;
   logic                fetch_free;
   logic [NUM_QUEUES-1:0] retry_req;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -130,15 +134,13 @@ module gsw_qm_queues
   logic                retry_valid;
   logic                fetch_granted;
 
-  // A held request is withdrawn once its queue no longer waits for it
-  assign fetch_live    = fetch_q.valid && (state_q[fetch_queue_q] == CAND_FETCH);
-  assign fetch_granted = fetch_live && fetch_gnt_i;
-  assign fetch_free    = !fetch_live || fetch_gnt_i;
-
-  always_comb begin
-    fetch_o       = fetch_q;
-    fetch_o.valid = fetch_live;
-  end
+  // A held request stays until it is granted, even when its queue has been
+  // rewound meanwhile, so the request to the link stores comes from a
+  // register. Its answer is taken only by a queue that still waits for the
+  // successor of that same entry.
+  assign fetch_granted = fetch_q.valid && fetch_gnt_i;
+  assign fetch_free    = !fetch_q.valid || fetch_gnt_i;
+  assign fetch_o       = fetch_q;
 
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
@@ -207,11 +209,13 @@ module gsw_qm_queues
     assign do_issue  = issue_i.valid && (issue_queue == QUEUE_W'(queue));
     assign do_retire = retire_i.valid && (retire_queue == QUEUE_W'(queue));
     assign do_rewind = rewind_i.valid && (rewind_queue == QUEUE_W'(queue));
-    assign do_grant  = fetch_granted && (fetch_queue_q == QUEUE_W'(queue));
+    assign do_grant  = fetch_granted && (fetch_queue_q == QUEUE_W'(queue))
+                    && (state_q[queue] == CAND_FETCH) && (fetch_q.addr == last_q[queue]);
     assign do_rsp    = rsp_valid_q && (rsp_queue_q == QUEUE_W'(queue));
 
     // Another entry already sits behind the one being issued
-    assign succ_follows = count_q[queue] > QCOUNT_W'(issued_q[queue]) + 1'b1;
+    assign succ_follows         = count_q[queue] > QCOUNT_W'(issued_q[queue]) + 1'b1;
+    assign issue_follows[queue] = do_issue && succ_follows;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -271,6 +275,15 @@ module gsw_qm_queues
     `GSW_ASSERT(candidate_matches_count,
                 (count_q[queue] > QCOUNT_W'(issued_q[queue])) == (state_q[queue] != CAND_NONE))
     `GSW_ASSERT(issue_only_valid, !do_issue || ((state_q[queue] == CAND_VALID) && !do_rewind))
+  end
+
+  always_comb begin
+    empty_o = 1'b1;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (count_q[queue] != '0) begin
+        empty_o = 1'b0;
+      end
+    end
   end
 
   `GSW_ASSERT(fetch_grant_known, !fetch_q.valid || !$isunknown(fetch_gnt_i))
