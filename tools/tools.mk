@@ -4,3 +4,4 @@
 
 SIM_RUN      := $(ROOT)/tools/sim_run.sh
 ELAB_RUN     := $(ROOT)/tools/elab_run.sh
+COCOTB_RUN   := $(ROOT)/tools/cocotb_run.sh
