@@ -15,7 +15,7 @@ BUILDS := gsw_top gsw_port gsw_core gsw_ctrl
 # simulation agree, which slang's extra set reports as redundant
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default
 
-.PHONY: all lint test elab model mutants clean
+.PHONY: all lint test elab model mutants clean venv
 
 all: lint test elab
 
@@ -48,8 +48,23 @@ lint:
 # ----------------------------------------------------------------------------
 # Test: unit and top-level tests in the simulator and in Verilator
 # ----------------------------------------------------------------------------
+# The root-complex test runs under cocotb from a virtual environment of its
+# own. A failed install leaves that test to fail, not the others.
+COCOTB_VENV ?= $(BUILD)/venv
+export COCOTB_VENV
+
 test:
-	@$(ROOT)/dv/run_tests.sh $(BUILD)/test $(JOBS) $(SIM_RUN)
+	@$(MAKE) --no-print-directory venv || echo "cocotb environment not installed"
+	@$(ROOT)/dv/run_tests.sh $(BUILD)/test $(JOBS) $(SIM_RUN) $(COCOTB_RUN)
+
+venv: $(COCOTB_VENV)/installed
+
+$(COCOTB_VENV)/installed: $(ROOT)/dv/cocotb/requirements.txt
+	@rm -rf $(COCOTB_VENV)
+	@python3 -m venv $(COCOTB_VENV)
+	@$(COCOTB_VENV)/bin/pip install -q -r $< > $(BUILD)/venv_install.log 2>&1 || \
+	  { tail -n 5 $(BUILD)/venv_install.log; exit 1; }
+	@touch $@
 
 # ----------------------------------------------------------------------------
 # Elab: synthesis reads each build for latches, loops and bad drivers

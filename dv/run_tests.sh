@@ -2,26 +2,38 @@
 # ============================================================================
 # run_tests.sh : run every listed test and record the verdicts
 # ============================================================================
-# usage: run_tests.sh OUTDIR JOBS SIM_RUN
+# usage: run_tests.sh OUTDIR JOBS SIM_RUN COCOTB_RUN
 #   Every line of dv/tests/tests.list, dv/bfm/tests.list and
-#   dv/unit/*/tests.list is "NAME TOP SEED [PLUSARGS...]". Top-level tests also
-#   run from a random start state, and those named in dv/tests/verilator.list
-#   also in Verilator. A test passes when it exits cleanly and prints
-#   "RESULT: PASS NAME" with its own name or the name given by +TEST. A failing
-#   test named in dv/known_issues.txt is recorded as KNOWN, not FAIL.
+#   dv/unit/*/tests.list is "NAME TOP SEED [PLUSARGS...]". Every test runs in
+#   the simulator and in Verilator, and top-level tests also run in the
+#   simulator from a random start state. A test passes when it exits cleanly
+#   and prints "RESULT: PASS NAME" with its own name or the name given by
+#   +TEST. A failing test named in dv/known_issues.txt is recorded as KNOWN,
+#   not FAIL; a line "NAME.vl" there covers the Verilator run alone. Lines of
+#   dv/cocotb/tests.list are "NAME TOP SEED MODULE" and run in the simulator
+#   only, first, because they are the longest.
 set -uo pipefail
 
 outdir=$1
 jobs=$2
 sim_run=$3
+cocotb_run=$4
 dv=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$outdir/logs"
 
+# ----------------------------------------------------------------------------
 # Runs: NAME FILELIST TOP SEED INIT PLUSARGS
+# ----------------------------------------------------------------------------
 runs=$outdir/runs.txt
 vruns=$outdir/verilator_runs.txt
+vbuilds=$outdir/verilator_builds.txt
 : > "$runs"
 : > "$vruns"
+: > "$vbuilds"
+while read -r name top seed module; do
+  [[ -z ${name:-} || $name == \#* ]] && continue
+  echo "$name $dv/cocotb/files.f $top $seed cocotb $module" >> "$runs"
+done < "$dv/cocotb/tests.list"
 for list in "$dv"/tests/tests.list "$dv"/bfm/tests.list "$dv"/unit/*/tests.list; do
   [[ -f $list ]] || continue
   listdir=$(dirname "$list")
@@ -32,36 +44,64 @@ for list in "$dv"/tests/tests.list "$dv"/bfm/tests.list "$dv"/unit/*/tests.list;
     echo "$name $filelist $top $seed x ${plusargs:-}" >> "$runs"
     if [[ $listdir == "$dv/tests" ]]; then
       echo "$name.rinit $filelist $top $seed random ${plusargs:-}" >> "$runs"
-      if grep -q -x "$name" "$dv/tests/verilator.list"; then
-        echo "$name.vl $filelist $top $seed verilator ${plusargs:-}" >> "$vruns"
-      fi
     fi
+    echo "$name.vl $filelist $top $seed verilator ${plusargs:-}" >> "$vruns"
+    grep -q -x "$top $filelist" "$vbuilds" || echo "$top $filelist" >> "$vbuilds"
   done < "$list"
 done
 
-# Verilator build of the top-level testbench, once, beside the simulator runs.
-# The testbench's largest generated function compiles far faster without
-# optimisation, which outweighs the slower run of the few tests listed.
-vdir=$outdir/verilator
-mkdir -p "$vdir"
-if [[ -s $vruns ]]; then
+# ----------------------------------------------------------------------------
+# Verilator builds, one per testbench, beside the simulator runs
+# ----------------------------------------------------------------------------
+# Verilator's gate optimisation and the C++ optimiser are left off. On the
+# tests' long coroutines the first took over ten minutes of a top-level build
+# and the second most of its compile, far more than the slower runs cost.
+build_one() {
+  local top=$1 filelist=$2
+  local start=$SECONDS
+  local status=0
+  rm -rf "$outdir/verilator/$top"
+  mkdir -p "$outdir/verilator/$top"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -CFLAGS -O0 --output-split 20000 --output-split-cfuncs 2000 \
-    -j "$jobs" -Mdir "$vdir" -F "$dv/tb/files.f" --top-module tb_top \
-    -o tb_top > "$outdir/logs/verilator_build.log" 2>&1 &
+    -fno-gate -CFLAGS -O0 --output-split 20000 --output-split-cfuncs 2000 -j "$jobs" \
+    -Mdir "$outdir/verilator/$top" -F "$filelist" --top-module "$top" -o "$top" \
+    > "$outdir/logs/verilator_build_$top.log" 2>&1 || status=$?
+  if [[ $status -eq 0 ]]; then
+    echo "Verilator build of $top: $((SECONDS - start)) s"
+  else
+    echo "Verilator build of $top failed, see $outdir/logs/verilator_build_$top.log"
+    tail -n 20 "$outdir/logs/verilator_build_$top.log"
+  fi
+}
+export -f build_one
+export outdir jobs
+
+# The largest testbench goes first, and two build at a time
+vbuild=
+if [[ -s $vbuilds ]]; then
+  { grep "^tb_top " "$vbuilds"; grep -v "^tb_top " "$vbuilds"; } |
+    xargs -P 2 -L 1 bash -c 'build_one "$@"' _ > "$outdir/logs/verilator_builds.log" 2>&1 &
   vbuild=$!
 fi
 
+# ----------------------------------------------------------------------------
+# Runs and verdicts
+# ----------------------------------------------------------------------------
 run_one() {
   local name=$1 filelist=$2 top=$3 seed=$4 init=$5
   shift 5
   local log=$outdir/logs/$name.log
   local status=0
-  if [[ $init == verilator ]]; then
-    if [[ -x $outdir/verilator/tb_top ]]; then
-      (cd "$outdir/verilator" && timeout 1200 ./tb_top +verilator+seed+"$seed" "$@") > "$log" 2>&1 || status=$?
+  if [[ $init == cocotb ]]; then
+    (cd "$outdir" && timeout 1200 "$cocotb_run" "$filelist" "$top" "$seed" "$1" "$name") \
+      > "$log" 2>&1 || status=$?
+  elif [[ $init == verilator ]]; then
+    local binary=$outdir/verilator/$top/$top
+    if [[ -x $binary ]]; then
+      (cd "$outdir/verilator/$top" && timeout 1200 "$binary" +verilator+seed+"$seed" "$@") \
+        > "$log" 2>&1 || status=$?
     else
-      echo "no Verilator binary" > "$log"
+      echo "no Verilator binary for $top" > "$log"
       status=1
     fi
   else
@@ -81,16 +121,18 @@ run_one() {
   fi
 }
 export -f run_one
-export outdir sim_run
+export sim_run cocotb_run
 
+start=$SECONDS
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$runs" > "$outdir/verdicts.txt"
+echo "Simulator runs: $((SECONDS - start)) s"
 
-if [[ -s $vruns ]]; then
-  if ! wait "$vbuild"; then
-    echo "Verilator build failed, see $outdir/logs/verilator_build.log"
-    tail -n 20 "$outdir/logs/verilator_build.log"
-  fi
+if [[ -n $vbuild ]]; then
+  wait "$vbuild"
+  cat "$outdir/logs/verilator_builds.log"
+  start=$SECONDS
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$vruns" >> "$outdir/verdicts.txt"
+  echo "Verilator runs: $((SECONDS - start)) s"
 fi
 
 # Known issues
@@ -100,13 +142,16 @@ mkdir -p "$(dirname "$results")"
 while read -r verdict name; do
   base=${name%.rinit}
   base=${base%.vl}
-  if [[ $verdict == FAIL ]] && grep -q "^$base " "$dv/known_issues.txt" 2>/dev/null; then
+  if [[ $verdict == FAIL ]] && awk -v base="$base" -v name="$name" '
+       $1 == base || ($1 == name && name ~ /[.]vl$/) { found = 1 }
+       END { exit !found }' "$dv/known_issues.txt" 2>/dev/null; then
     verdict=KNOWN
   fi
   echo "$verdict $name" >> "$results"
 done < <(sort -k2 "$outdir/verdicts.txt")
 
-grep -h "^FIGURE:" "$outdir"/logs/*.log 2>/dev/null | sort -u
+# Figures come from the simulator runs alone
+find "$outdir/logs" -name "*.log" ! -name "*.vl.log" -exec grep -h "^FIGURE:" {} + 2>/dev/null | sort -u
 cat "$results"
 echo "$(grep -c ^PASS "$results") passed, $(grep -c ^FAIL "$results") failed, $(grep -c ^KNOWN "$results") known issues"
 ! grep -q ^FAIL "$results"

@@ -2,6 +2,17 @@
 // tb_dll_rx.sv : receive data link layer unit testbench
 // ============================================================================
 
+// Under Verilator a forked test becomes a coroutine of its own, which keeps
+// the generated code small. The simulator calls each test in place, so that
+// the random streams of every test stay as they were.
+`ifndef GSW_TEST
+`ifdef VERILATOR
+  `define GSW_TEST(call) fork call; join
+`else
+  `define GSW_TEST(call) call;
+`endif
+`endif
+
 module tb_dll_rx;
 
   import gsw_pkg::*;
@@ -1016,15 +1027,15 @@ module tb_dll_rx;
     void'($value$plusargs("TLPS=%d", n_tlps));
     trace = $test$plusargs("TRACE");
     case (test_name)
-      "rx_basic":     test_basic();
-      "rx_ack_timer": test_ack_timer();
-      "rx_ack_hold":  test_ack_hold();
-      "rx_errors":    test_errors();
-      "rx_seq_wrap":  test_seq_wrap();
-      "rx_squash":    test_squash();
-      "rx_nak_once":  test_nak_once();
-      "rx_duplicate": test_duplicate();
-      "rx_link_down": test_link_down();
+      "rx_basic":     `GSW_TEST(test_basic())
+      "rx_ack_timer": `GSW_TEST(test_ack_timer())
+      "rx_ack_hold":  `GSW_TEST(test_ack_hold())
+      "rx_errors":    `GSW_TEST(test_errors())
+      "rx_seq_wrap":  `GSW_TEST(test_seq_wrap())
+      "rx_squash":    `GSW_TEST(test_squash())
+      "rx_nak_once":  `GSW_TEST(test_nak_once())
+      "rx_duplicate": `GSW_TEST(test_duplicate())
+      "rx_link_down": `GSW_TEST(test_link_down())
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();

@@ -2,6 +2,17 @@
 // tb_dll_tx.sv : transmit data link layer unit testbench
 // ============================================================================
 
+// Under Verilator a forked test becomes a coroutine of its own, which keeps
+// the generated code small. The simulator calls each test in place, so that
+// the random streams of every test stay as they were.
+`ifndef GSW_TEST
+`ifdef VERILATOR
+  `define GSW_TEST(call) fork call; join
+`else
+  `define GSW_TEST(call) call;
+`endif
+`endif
+
 module tb_dll_tx;
 
   import gsw_pkg::*;
@@ -1131,17 +1142,17 @@ module tb_dll_tx;
     void'($value$plusargs("TLPS=%d", n_tlps));
     trace = $test$plusargs("TRACE");
     case (test_name)
-      "tx_basic":         test_basic();
-      "tx_errors":        test_errors();
-      "tx_seq_wrap":      test_seq_wrap();
-      "tx_ack_in_replay": test_ack_in_replay();
-      "tx_ackd_seq":      test_ackd_seq();
-      "tx_window":        test_window();
-      "tx_nak_in_replay": test_nak_in_replay();
-      "tx_timeout":       test_timeout();
-      "tx_rollover":      test_rollover();
-      "tx_window_fill":   test_window_fill();
-      "tx_link_down":     test_link_down();
+      "tx_basic":         `GSW_TEST(test_basic())
+      "tx_errors":        `GSW_TEST(test_errors())
+      "tx_seq_wrap":      `GSW_TEST(test_seq_wrap())
+      "tx_ack_in_replay": `GSW_TEST(test_ack_in_replay())
+      "tx_ackd_seq":      `GSW_TEST(test_ackd_seq())
+      "tx_window":        `GSW_TEST(test_window())
+      "tx_nak_in_replay": `GSW_TEST(test_nak_in_replay())
+      "tx_timeout":       `GSW_TEST(test_timeout())
+      "tx_rollover":      `GSW_TEST(test_rollover())
+      "tx_window_fill":   `GSW_TEST(test_window_fill())
+      "tx_link_down":     `GSW_TEST(test_link_down())
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
