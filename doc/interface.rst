@@ -138,6 +138,24 @@ silently. Good TLPs are acknowledged by an Ack naming the last good sequence
 number, coalesced under the AckNak latency timer (default 100 cycles). A DLLP
 whose CRC-16 fails is discarded and reported as a Bad DLLP.
 
+A TLP is open from the beat with ``tlp_start`` up to and including the next
+beat with ``tlp_end``. Its lanes are every lane of the beats in between, and
+lanes 0 to ``end_lane`` of the end beat. In DL_Init and DL_Active a received
+beat that breaks this framing is reported as one Receiver Error, however many
+of the violations below it contains, and is handled as the table shows.
+
+================================== ===============================================
+Framing violation                  Handling
+================================== ===============================================
+``tlp_start`` while a TLP is open  The open TLP is discarded as nullified. The new
+                                   TLP stays open and is ignored up to its end, so
+                                   the partner replays it after a Nak or a timeout
+``tlp_end`` while no TLP is open   The lanes up to ``end_lane`` are ignored
+and without ``tlp_start``
+A DLLP slot marked valid on a      The DLLP is ignored, and the TLP is received as
+lane of a TLP                      if the slot were not marked
+================================== ===============================================
+
 3.4.3 Transmit and replay
 -------------------------
 
@@ -205,6 +223,24 @@ behind a non-posted TLP that lacks credits. The worked example of the reference
 notes applies: with 0x66 non-posted header credits the 102nd request is sent
 and the 103rd waits for an UpdateFC.
 
+The port reports a Flow Control Protocol Error for a received flow control DLLP
+in two cases, and ignores the values it carries.
+
+* During FC_INIT1 (and before it), an InitFC1 or InitFC2 for a VC and type
+  whose initial advertisement has already been received carries a header or
+  data field that differs from that advertisement. The first advertisement
+  stays in force. Two such DLLPs in one beat count in slot order, so the one
+  in the lower slot is the advertisement.
+* In FC_INIT2 or once initialization is done, an UpdateFC for a finite header
+  or data field would move the Credit Limit *CL* to *CL'* with
+  ``(CL' - CL) mod 2^w > 2^(w-1)``. A partner that never advertises more than
+  half the field beyond the Credits Consumed cannot do this, so the check
+  catches a limit that moves backwards or runs too far ahead. The field of an
+  infinite type is not checked.
+
+Both fields of the DLLP are ignored if either fails the check. One error is
+reported for each cycle in which any received DLLP fails.
+
 3.6 Transaction Layer
 =====================
 
@@ -230,9 +266,38 @@ Configuration and I/O TC    A configuration or I/O request with a TC other than
 =========================== ==================================================
 
 A poisoned TLP (EP set) is forwarded unchanged and logged as a poisoned TLP
-at the ingress bridge. The switch does not check ECRC. A TLP with data is
-forwarded without its digest and with TD cleared, because the buffer holds
-payload only. A TLP without data keeps its digest.
+at the ingress bridge.
+
+The switch forwards the ECRC digest but does not check it. A TLP with TD set
+leaves with TD set and with its digest unchanged, whatever its type and length,
+and also after Type 1 to Type 0 conversion, because the digest does not cover
+the Type bit that changes. The header store entry holds the header and the
+digest in the DW after it. A TLP with data and a digest is stored and
+forwarded: its digest arrives after the payload, so its header is passed to the
+buffer only once its last beat has been received, and it cannot start on the
+egress link before then. Compared with cut-through this adds the time to
+receive the rest of the TLP, about 1.8 cycles for every 32 bytes after the
+first beat at the x4 Gen4 rate (about 30 cycles for a 512-byte payload). The
+zero-load latency figure applies to TLPs without a digest. A TLP taken by the
+internal function is consumed there, and a single data DW it carries is kept in
+the place of the digest.
+
+Each TLP that passes its LCRC reports at most one of the errors below, the
+first in the table that applies, at the bridge of the ingress port. Each
+carries its 4-DW header in the AER Header Log (a 3-DW header is padded with a
+zero DW). A TLP that fails its LCRC, is nullified or is squashed reports none
+of them.
+
+====================== ===================================================== ==============================
+Error                  Condition                                             Outcome
+====================== ===================================================== ==============================
+Receiver Overflow      The TLP exceeds the credits advertised (3.5.1)        Discarded
+Malformed TLP          A check of the table above fails                      Discarded
+ACS Violation          An access control check of 3.6.3 fails                Completer Abort or dropped
+Unsupported Request    The routing of 3.6.3 gives Unsupported Request        Completed with UR or dropped
+Unexpected Completion  A completion has no destination (3.6.3)               Discarded, counted
+Poisoned TLP Received  EP is set                                             Forwarded
+====================== ===================================================== ==============================
 
 3.6.2 TC to VC
 --------------
@@ -248,8 +313,12 @@ The routing rules use the bridges' configuration registers. The upstream
 bridge's secondary bus is the internal bus, on which the bridge of port p
 (p = 1 to 7) is device p-1, function 0. A downstream bridge's window covers
 a memory address when the memory space enable of that bridge is set and the
-address lies within its memory window or its prefetchable window. Rules are
-applied in the order given, and the first that matches decides.
+address lies within its memory window or its prefetchable window. A bridge's
+secondary to subordinate range, and its secondary bus, are used for routing by
+ID and for configuration requests only while its secondary bus number is
+greater than its primary bus number, so a bridge still at its reset values
+claims no bus. Rules are applied in the order given, and the first that
+matches decides.
 
 =================================== ======================================== =====================================
 TLP                                 Condition                                Destination
@@ -260,8 +329,11 @@ Memory request from port 0          Memory enable of the upstream bridge     Por
 Memory request from port 0          Otherwise                                Unsupported Request
 Memory request from port p > 0      Bus master enable of bridge p clear      Unsupported Request
 Memory request from port p > 0      In the window of another bridge q        Port q
-Memory request from port p > 0      In its own window, or in the upstream    Unsupported Request
-                                    bridge's windows
+Memory request from port p > 0      In its own window                        Port 0 with ACS Upstream Forwarding
+                                                                             of bridge p and bus master enable of
+                                                                             the upstream bridge set, else
+                                                                             Unsupported Request
+Memory request from port p > 0      In the upstream bridge's windows         Unsupported Request
 Memory request from port p > 0      Bus master enable of the upstream bridge Unsupported Request
                                     clear
 Memory request from port p > 0      Otherwise                                Port 0
@@ -273,27 +345,72 @@ Configuration Type 1, port 0        Bus within (secondary, subordinate] of p Por
 Configuration Type 1, port 0        Otherwise                                Unsupported Request
 Configuration request, port p > 0   Any                                      Unsupported Request
 I/O request, AtomicOp               Any                                      Unsupported Request
-Completion                          Bus within secondary..subordinate of p   Port p
-Completion from port p > 0          Otherwise                                Port 0
-Completion from port 0              Otherwise                                Discarded, counted
-Message routed to the RC or         From port p > 0                          Port 0 (ERR and INTx messages go to
-gathered                                                                     the internal function)
+Completion                          Bus within secondary..subordinate of     Port q
+                                    another bridge q
+Completion from port p > 0          Bus outside the upstream bridge's        Port 0
+                                    secondary..subordinate range
+Completion                          Otherwise                                Unexpected Completion
+Message routed to the RC            From port p > 0                          Port 0 (ERR messages go to the
+                                                                             internal function)
+Message gathered (PME_TO_Ack)       From port p > 0                          Internal function
 Message broadcast                   From port 0                              Internal function, which copies it
                                                                              to every downstream port in DL_Active
 Message local, INTx, PM             Any                                      Internal function
 Message by address or ID            As memory requests and completions       As memory requests and completions
 =================================== ======================================== =====================================
 
-Messages are not gated by bus master enable. With ACS source validation set
-on bridge p, a request from port p whose requester bus lies outside the
-bridge's secondary to subordinate range is an Unsupported Request. With ACS
-request redirect or completion redirect set (the latter only for completions
-without Relaxed Ordering), peer-to-peer traffic from port p goes to port 0
-instead.
+Messages are not gated by bus master enable. Where the windows of several
+downstream bridges hold the address, the lowest port number is taken, and a
+request from port p takes the own-window row when that port is p.
 
-A TLP never goes back out of the port it came in on. A request that would
-is an Unsupported Request. A non-posted Unsupported Request is completed by
-the switch with status UR, and a posted one is discarded and counted.
+A TLP never goes back out of the port it came in on. A request that would, and
+is not sent to port 0 by ACS Upstream Forwarding, is an Unsupported Request. A
+non-posted Unsupported Request is completed by the switch with status UR, and a
+posted one is discarded by the internal function and counted in
+INT_POSTED_DROP. A completion with no destination is an Unexpected Completion.
+It is discarded by the internal function and counted in INT_CPL_DROP.
+
+Access control applies to TLPs received on a downstream port p, under the ACS
+control bits of bridge p. The two checks below are made before routing. A
+request that fails either is an ACS Violation, whatever its routing would have
+been. A non-posted request is then sent to the internal function, which
+completes it with status Completer Abort. A posted request is discarded by the
+internal function and counted in INT_POSTED_DROP, as a posted Unsupported
+Request is, and the ingress port's own POSTED_DROP counter is not changed.
+
+==================== ==========================================================
+Check                Violation
+==================== ==========================================================
+Source Validation    A request (memory, I/O, configuration, AtomicOp or
+                     message) whose requester bus lies outside the secondary
+                     to subordinate range of bridge p
+Translation Blocking A memory read, memory write or AtomicOp request with a
+                     non-zero AT field
+==================== ==========================================================
+
+The redirect controls below change the destination that routing gave. A
+memory request sent to port 0 by a redirect is an Unsupported Request when the
+bus master enable of the upstream bridge is clear.
+
+===================== ====================================== ==================
+Control               TLP                                    New destination
+===================== ====================================== ==================
+P2P Request Redirect  Request routed to a downstream port    Port 0
+P2P Completion        Completion without Relaxed Ordering    Port 0
+Redirect              routed to a downstream port
+Upstream Forwarding   Request addressed to its own port      Port 0
+                      (own memory window, or own bus range
+                      for a request routed by ID)
+===================== ====================================== ==================
+
+The route table (bus numbers, windows, enables, TC maps and ACS controls of
+every bridge) is registered at the edge of each port. A TLP is checked and
+routed with the new value of a register if its first beat reaches ``phy_rx_i``
+in or after the first cycle in which the register holds that value. A TLP
+whose first beat arrived in the three cycles before may see the old or the new
+value of each field. A TLP received after the completion of a configuration
+write, or after the write response of an AXI write, therefore always sees the
+values written.
 
 3.6.4 Ordering
 --------------
@@ -329,6 +446,21 @@ Posted Unsupported Request       Posted drops, at the ingress port
 Posted TLP or completion to a    Posted drops or completion drops, at the
 port that is not in DL_Active    egress port
 Completion with no destination   Completion drops, at the ingress port
+Message terminated by the        INT_MSG_ERR, INT_MSG_INTX or INT_MSG_OTHER
+internal function
+Broadcast message from port 0    INT_MSG_BCAST (its copies leave as in 3.13.2)
+Message that is unsupported or   INT_MSG_DROP
+malformed at the internal
+function, or a broadcast
+message with data
+Broadcast copy for a port not    INT_BCAST_DROP, once per port
+in DL_Active
+ERR message from a downstream    INT_ERR_FWD_DROP
+port not forwarded upstream
+Switch-generated message while   INT_UP_DROP
+port 0 is not in DL_Active
+Switch-generated completion      INT_CPL_DROP
+whose port is not in DL_Active
 ================================ ==============================================
 
 A TLP may be sent while it is still being received (cut-through). If its
@@ -366,19 +498,32 @@ slave accepts address and data of a write in any order. The register map is in
 3.9 Slot Signals
 ================
 
-Each downstream port p has slot signals at index p-1.
+Each downstream port p has the slot signals below at index p-1. They connect
+to the slot's power controller, indicators and presence switch, and are
+controlled by the slot registers of bridge p (see :doc:`registers`).
 
 ==================== ===== =====================================================
 Signal               Dir   Meaning
 ==================== ===== =====================================================
 slot_presence_i      in    Card present (Presence Detect State)
-slot_attn_button_i   in    Attention button pressed, one pulse per press
-slot_power_fault_i   in    Power fault detected
-slot_power_good_i    in    Power controller reports power good
-slot_power_en_o      out   Power controller on (Power Controller Control = 0)
+slot_attn_button_i   in    Attention button, high while pressed
+slot_power_fault_i   in    Power controller reports a fault
+slot_power_good_i    in    Power controller reports slot power within limits
+slot_power_en_o      out   Request to the power controller to power the slot
 slot_attn_ind_o      out   Attention indicator: 01 on, 10 blink, 11 off
 slot_power_ind_o     out   Power indicator: 01 on, 10 blink, 11 off
 ==================== ===== =====================================================
+
+The inputs have no timing relation to ``clk_i``. They pass a two-stage
+synchronizer, and each level must be held for at least two cycles to be
+seen. The outputs are registered. While reset is asserted and in the first
+cycle after it ends, ``slot_power_en_o`` is low and both indicator outputs
+are 11 (off).
+
+The indicator outputs carry the Attention Indicator Control and Power
+Indicator Control fields of bridge p and change in the cycle after the write
+that sets them. The value 00 is passed to the output unchanged.
+``slot_power_en_o`` is driven by the power controller handshake of 3.12.2.
 
 3.10 Where Requests Meet
 ========================
@@ -394,8 +539,658 @@ register                                         cycle the configuration write i
 TLPs from several ports to one egress port       Order is free, subject to 3.6.4; arbitration is weighted
                                                  round robin over source ports
 TLPs on VC0 and VC1 to one egress port           Strict priority to VC1 by default, or weighted round robin
-Config write and a TLP routed by the same        The TLP is routed by the registers as they were when its
-window                                           header was parsed
+Config write and a TLP routed by the same        The TLP is routed by the old or the new value as 3.6.3
+window                                           states, and always by the new one once the write has
+                                                 completed
 Counter increment and AXI read in the same cycle The read returns the value before the increment
 Two bridges' windows overlap                     The lowest port number wins
 ================================================ ===========================================================
+
+3.11 Errors and Containment
+===========================
+
+3.11.1 Error Logging
+--------------------
+
+Every error that a port detects is logged in the AER capability of the bridge of
+that port, so an error on port *p* is logged at bridge *p*. The events, their bits
+and their default severities are listed below. The register layout is given in
+section 4.4.6.1 of :doc:`registers`.
+
+==================  =============================================  =============  =========  ======
+Event (port_err_t)  Status bit                                     Class          Severity   Header
+==================  =============================================  =============  =========  ======
+receiver_error      Correctable 0, Receiver Error                  correctable    none       no
+bad_tlp             Correctable 6, Bad TLP                         correctable    none       no
+bad_dllp            Correctable 7, Bad DLLP                        correctable    none       no
+replay_rollover     Correctable 8, REPLAY_NUM Rollover             correctable    none       no
+replay_timeout      Correctable 12, Replay Timer Timeout           correctable    none       no
+dl_protocol         Uncorrectable 4, Data Link Protocol Error      uncorrectable  fatal      no
+surprise_down       Uncorrectable 5, Surprise Down                 uncorrectable  fatal      no
+poisoned            Uncorrectable 12, Poisoned TLP Received        uncorrectable  non-fatal  yes
+fc_protocol         Uncorrectable 13, Flow Control Protocol Error  uncorrectable  fatal      no
+unexpected_cpl      Uncorrectable 16, Unexpected Completion        uncorrectable  non-fatal  yes
+rx_overflow         Uncorrectable 17, Receiver Overflow            uncorrectable  fatal      yes
+malformed           Uncorrectable 18, Malformed TLP                uncorrectable  fatal      yes
+unsupported         Uncorrectable 20, Unsupported Request          uncorrectable  non-fatal  yes
+acs_violation       Uncorrectable 21, ACS Violation                uncorrectable  non-fatal  yes
+==================  =============================================  =============  =========  ======
+
+Surprise Down is logged on bridges 1 to 7 only. The port flags it when LinkUp falls
+in DL_Active while the link is not held disabled, so a link brought down by Link
+Disable, a reset or containment logs nothing.
+
+An event always sets its status bit, masked or not. A masked error does nothing
+else. An unmasked correctable error requests ERR_COR (section 3.11.2). An unmasked
+uncorrectable error requests ERR_FATAL or ERR_NONFATAL by its severity bit, and
+it is recorded in the First Error Pointer and the Header Log when the pointer is
+free. The pointer is free while the Uncorrectable Error Status bit that it names
+is clear, which includes the state after a core reset. The Header Log is written
+only for an error marked with a header in the table, and only when the port
+supplies the header with the event. DW *k* of the Header Log then holds header DW
+*k* of the TLP with its byte 0 in bits 31:24, and DW 3 is zero for a 3-DW header.
+
+While the pointer is held, a further unmasked uncorrectable error, of the same
+class or another, sets its status bit and requests its message, but leaves the
+pointer and the Header Log as they are. Software frees the pointer by clearing the
+status bit that it names. When several errors are recorded in one cycle, every
+status bit is set and the pointer goes to the error with a header if there is one,
+and otherwise to the lowest bit number. Errors of one TLP are logged once. If the
+port flags several TLP errors in one cycle, only the first of Receiver Overflow,
+Malformed TLP, ACS Violation, Unsupported Request, Unexpected Completion and
+Poisoned TLP Received is logged.
+
+An uncorrectable error whose severity bit is clear (non-fatal) is handled as an
+Advisory Non-Fatal Error in the cases below, because the switch either forwards
+the TLP or answers it with a completion.
+
+* Poisoned TLP Received, always.
+* Unexpected Completion, always.
+* Unsupported Request and ACS Violation of a non-posted request, as given by the
+  Fmt and Type of the logged header. The same errors on a posted request are
+  not advisory.
+
+An unmasked advisory error sets its uncorrectable status bit and takes the
+pointer and Header Log as above. It also sets Advisory Non-Fatal Error in the
+Correctable Error Status register, and requests ERR_COR when that bit is unmasked
+in the Correctable Error Mask (it is masked at reset). It requests no
+ERR_NONFATAL and does not trigger containment. A masked advisory error sets only
+its uncorrectable status bit.
+
+The status, mask and severity registers, the First Error Pointer and the Header
+Log are sticky. They keep their values through the configuration resets of section
+4.4.7 of :doc:`registers` and return to their reset values only on a core reset.
+An error shows in the registers two cycles after the port flags it. A status bit
+that is cleared by software in the cycle in which an error sets it stays set.
+
+3.11.2 Error Messages
+---------------------
+
+Each bridge requests messages for its own errors under the enables of its Device
+Control and Command registers, sampled when the error is recorded. The rules are
+listed below.
+
+=============  =====================================================================
+Message        Requested for
+=============  =====================================================================
+ERR_COR        An unmasked correctable error, an unmasked advisory error with
+               Advisory Non-Fatal Error unmasked, or a containment trigger with
+               DPC ERR_COR Enable set, while Correctable Error Reporting Enable is
+               set
+ERR_NONFATAL   An unmasked uncorrectable error with its severity bit clear that is
+               not advisory, while Non-Fatal Error Reporting Enable or SERR#
+               Enable is set
+ERR_FATAL      An unmasked uncorrectable error with its severity bit set, while
+               Fatal Error Reporting Enable or SERR# Enable is set
+=============  =====================================================================
+
+An Unsupported Request also needs Unsupported Request Reporting Enable before it
+requests ERR_NONFATAL or ERR_FATAL. A bridge's own error that triggers containment
+is still reported by its message, and the DPC ERR_COR is sent in addition.
+
+Each bridge holds one pending flag per message type. A request sets the flag, and
+a request that arrives while the flag is set merges into it. The flag clears when
+the internal TLP source accepts the message, so every request leads to exactly one
+message, either its own or the one that it merged into. A request made after the
+acceptance leads to a new message.
+
+Every error message is sent on port 0 as the TLP below, on VC0 as a posted request.
+
+=======  =========================================================================
+Header   Value
+=======  =========================================================================
+DW 0     0x30000000 (Fmt 001, Type 10000 routed to the root complex, TC0, no
+         attributes, Length 0)
+DW 1     Requester ID in bits 31:16, tag 0x00, message code in bits 7:0: 0x30
+         ERR_COR, 0x31 ERR_NONFATAL, 0x33 ERR_FATAL
+DW 2     0x00000000
+DW 3     0x00000000
+=======  =========================================================================
+
+A bridge's own message carries the bridge's requester ID: the primary bus number
+with device 0 and function 0 for bridge 0, and the internal bus number with device
+*p* - 1 and function 0 for bridge *p*.
+
+An ERR_COR, ERR_NONFATAL or ERR_FATAL received on port *p* (1 to 7) is forwarded
+upstream with its own message code and requester ID when Bridge Control SERR#
+Enable of bridge *p* is set. Otherwise it is dropped and counted in
+INT_ERR_FWD_DROP. An ERR_FATAL or ERR_NONFATAL that triggers containment of port
+*p* (section 3.11.3) is discarded instead, neither forwarded nor counted, and its
+requester ID is kept in the DPC Error Source ID. Forwarded messages wait in a
+queue of eight entries, and a message that arrives while the queue is full is
+dropped and counted in INT_ERR_FWD_DROP as well.
+
+The bridges' own messages and the forwarded ones alternate while both are waiting.
+Among the bridges' own requests, ERR_FATAL goes first, then ERR_NONFATAL, then
+ERR_COR, and a lower bridge number goes first within one type. Forwarded messages
+leave in the order in which they arrived.
+
+3.11.3 Downstream Port Containment
+----------------------------------
+
+Each downstream bridge has a DPC capability. DPC Trigger Enable selects the
+errors that contain the port: 00 and the reserved 11 never trigger, 01 triggers
+on fatal errors and 10 on fatal and non-fatal errors. The triggers and the values
+that they record are listed below.
+
+===================================  ==============  =========  ==================
+Trigger at port *p*                  Trigger Enable  Reason     Error Source ID
+===================================  ==============  =========  ==================
+Unmasked uncorrectable error, fatal  01, 10          00         0x0000
+Unmasked uncorrectable error,        10              00         0x0000
+non-fatal and not advisory
+Surprise Down, masked or not         01, 10          00         0x0000
+ERR_FATAL received on port *p*       01, 10          10         Requester ID of
+                                                                the message
+ERR_NONFATAL received on port *p*    10              01         Requester ID of
+                                                                the message
+===================================  ==============  =========  ==================
+
+A received message that triggers is discarded, neither forwarded nor counted,
+while a message that triggers nothing is forwarded under the rules of section
+3.11.2. A trigger sets DPC Trigger Status, records the reason and the source ID,
+sets DPC Interrupt Status if DPC Interrupt Enable is set, and requests ERR_COR if
+DPC ERR_COR Enable is set. The port is contained one cycle after a Surprise Down
+or a received message reaches the error units, and three cycles after the port
+flags another error. Its link is then held disabled (``link_disable_o`` high,
+DL_Inactive, received TLPs discarded) and PORT_STATUS shows CONTAINED. Everything
+queued for the port, in flight to it or routed to it later is flushed. A
+non-posted request is completed by the internal completer with status UR, or with
+CA while DPC Completion Control is set, and posted requests and completions are
+dropped and counted as for a port that is down. The DPC interrupt of the bridge is
+the level of DPC Trigger Status and DPC Interrupt Enable together.
+
+Software releases the port by writing 1 to DPC Trigger Status. The bit reads 0
+at once, but the port stays contained until the buffer slice holds nothing for it.
+Then containment ends, ``link_disable_o`` falls unless another cause holds it,
+and the port leaves DL_Inactive after LinkUp has been low and is high again.
+Triggers are ignored while the port is contained, including this final flush.
+
+The DPC status register and the Error Source ID are sticky. DPC Control is reset
+with the other registers of the bridge (section 4.4.7 of :doc:`registers`), which
+leaves a contained port contained until software clears DPC Trigger Status.
+
+3.11.4 Access Control Services
+------------------------------
+
+Each downstream bridge has an ACS capability with Source Validation, Translation
+Blocking, P2P Request Redirect, P2P Completion Redirect and Upstream Forwarding.
+The five enables of ACS Control go to the route table of the bridge, and the
+routing effect is given in section 3.6.3. ACS Control is not sticky.
+
+3.11.5 Where Errors Meet
+------------------------
+
+The outcome is fixed wherever two error or containment events meet on one port
+or register.
+
+==================================================  ==================================================
+Case                                                Outcome
+==================================================  ==================================================
+Error at a port that is contained                   Logged and reported as usual, no new trigger,
+                                                    reason and source ID unchanged
+ERR_FATAL or ERR_NONFATAL received on a port        Forwarded under SERR# Enable as usual, because
+that is already contained                           it triggers nothing
+Release while the flush is in progress              Trigger Status reads 0, the port stays contained
+                                                    until the flush ends
+Trigger during the flush after a release            Ignored
+Two triggers in one cycle                           One trigger. The reason is 00 for an error at the
+                                                    port or a Surprise Down, else 10 for ERR_FATAL,
+                                                    else 01
+LinkUp falls while the port is contained            No Surprise Down and no trigger, because the DL
+                                                    is already inactive
+Surprise Down together with an error trigger        One trigger with reason 00
+Upstream link-down or Secondary Bus Reset of        DPC and ACS Control return to reset, Trigger
+bridge 0 while contained                            Status stays set and the port stays contained
+Software clears a status bit as an error sets it    The bit stays set
+Software clears the pointed bit as a new            The new error takes the First Error Pointer and
+unmasked error arrives                              the Header Log
+Request for a message that is still pending         Merged, one message
+Forwarded message while the queue is full           Dropped and counted
+==================================================  ==================================================
+
+3.12 Hot-Plug and Interrupts
+============================
+
+Each downstream bridge has a hot-plug controller for its slot, and every
+bridge has an MSI capability. The interrupt sources of a bridge are levels:
+the hot-plug interrupt of 3.12.4 and the DPC interrupt of 3.11 on bridges 1
+to 7, and none on bridge 0. Their OR is the interrupt level of the bridge. It
+is signalled by an MSI while MSI is enabled and by the bridge's INTA virtual
+wire otherwise. The switch gathers these wires and the INTx messages received
+on ports 1 to 7 into four wires, which it reports on port 0 by Assert_INTx and
+Deassert_INTx messages.
+
+The registers named here are specified in sections 4.4.3.1 and 4.4.4 of
+:doc:`registers`.
+
+3.12.1 Slot Events
+------------------
+
+The slot events below set their bits in the Slot Status register of the
+bridge.
+
+============================== =====================================================
+Status bit                     Set by
+============================== =====================================================
+Attention Button Pressed       A rising edge of ``slot_attn_button_i``
+Power Fault Detected           A power fault of 3.12.2
+Presence Detect Changed        Either edge of ``slot_presence_i``
+Command Completed              The end of a command (3.12.3)
+Data Link Layer State Changed  The port entering or leaving DL_Active
+============================== =====================================================
+
+An input edge sets its bit at the third rising edge of ``clk_i`` after the
+input changes, two for the synchronizer and one to detect the edge. Data Link
+Layer State Changed is set at the rising edge that ends the first cycle in
+the new state. Presence Detect State reads the synchronized presence input.
+
+Edges in the first three cycles after reset are ignored, so a slot that is
+occupied at reset reports no change. Events are also lost while the bridge is
+held in configuration reset (4.4.7 of :doc:`registers`), because the status
+bits are held clear then. A status bit that is set by an event in the same
+cycle as a write of 1 to it stays set.
+
+3.12.2 Power Controller
+-----------------------
+
+The power controller of a slot has the three states below.
+
+=========== ==================== ========== ====================================
+State       ``slot_power_en_o``  Link held  Left when
+=========== ==================== ========== ====================================
+Off         low                  yes        PCC is 0 (to Powering)
+Powering    high                 yes        Power good is seen (to On), power
+                                            is turned off, a power fault occurs
+                                            or the card is removed (to Off)
+On          high                 no         Power is turned off or a power fault
+                                            occurs (to Off)
+=========== ==================== ========== ====================================
+
+Power Controller Control (PCC) requests power when 0. Hardware sets it to 1
+whenever the slot turns Off, so it reads 1 in Off except at reset. A write of
+PCC to 0 while the slot is Off starts a power-on, and ``slot_power_en_o``
+rises in the cycle after the write. Powering ends in On at the third rising
+edge after ``slot_power_good_i`` rises. A write of PCC to 1 turns the slot Off
+at once, and ``slot_power_en_o`` falls in the cycle after the write.
+
+The slot is Off while reset is asserted. PCC resets to 0, so every slot starts
+a power-on after reset, as if PCC had been written, and ``slot_power_en_o``
+rises at the fourth rising edge after reset ends. This power-on is not a
+command and sets no Command Completed.
+
+The following are power faults. Each sets Power Fault Detected.
+
+* A rising edge of ``slot_power_fault_i``, in any state.
+* ``slot_power_good_i`` seen low while the slot is On.
+* Power good not seen within POWER_ON_TIMEOUT = 16,384 cycles of Powering,
+  counted from the cycle in which ``slot_power_en_o`` rises.
+
+A power fault while the slot is Powering or On turns it Off at once and sets
+PCC to 1, so software must write PCC to 0 again to restore power. A fault
+while the slot is Off changes only the status bit.
+
+The link of port p is held disabled while its slot is not On. This condition
+joins those of 4.4.7 in :doc:`registers` and reaches ``link_disable_o`` one
+cycle later, so with no other condition holding, ``link_disable_o[p]`` falls at
+the fourth rising edge after ``slot_power_good_i`` rises. This holds for the
+power-on after reset as well. Presence plays no part in this rule, because a
+slot without a card has no LinkUp anyway.
+
+PCC, the two indicator fields and the power state are not changed by a
+configuration reset of the bridge (4.4.7 of :doc:`registers`), so neither a hot
+reset nor a Secondary Bus Reset removes power from a slot. The power
+controller keeps running while the bridge is in that reset.
+
+3.12.3 Commands
+---------------
+
+A write to the Slot Control register, that is a configuration or management
+write to offset 0x58 with byte enable 0 or 1 set, is a command. A write that
+enables only bytes 2 and 3 (Slot Status) is not. A configuration write and a
+management write in the same cycle are one command, merged as in 4.4.8 of
+:doc:`registers`. Every field of a command takes effect in the cycle after the
+write, and Command Completed is set as follows.
+
+=========================================== ======================================
+Slot state after the command                Command Completed set
+=========================================== ======================================
+Off or On                                   At the rising edge that stores the write,
+                                            so it reads as 1 with the new fields
+Powering                                    When Powering ends, in On or in Off
+=========================================== ======================================
+
+A write of PCC to 0 while the slot is Off therefore completes when the
+power-on ends. Software is expected to wait for Command Completed before it
+writes the next command. A command written while the slot is Powering takes
+effect at once as well. If it writes PCC to 1, the slot turns Off and Command
+Completed is set at once. Otherwise Powering goes on, and Command Completed is
+set once when it ends, which completes every command written meanwhile. This
+applies to a command written during the power-on after reset too.
+
+3.12.4 Hot-Plug Interrupt
+-------------------------
+
+The hot-plug interrupt of bridge p is a level. It is high while Hot-Plug
+Interrupt Enable is set and at least one of these status bits is set together
+with its enable bit: Attention Button Pressed, Power Fault Detected, Presence
+Detect Changed, Command Completed and Data Link Layer State Changed. An event
+whose status bit is already set therefore raises no new interrupt.
+
+3.12.5 MSI
+----------
+
+While MSI Enable is set, a rising edge of the bridge's interrupt level
+requests a message. The message is offered to the internal TLP source in the
+cycle after the edge when Bus Master Enable is set and the vector's Mask Bit
+is clear. Otherwise the Pending Bit is set, and the message is offered in the
+cycle after both conditions hold. The Pending Bit is cleared when the message
+is offered, and also when the interrupt level falls or MSI Enable is cleared,
+in which case no message is sent. A rising edge while MSI Enable is clear
+requests nothing, and setting MSI Enable while the level is high sends
+nothing until the level falls and rises again.
+
+The message is a memory write sent on port 0 and VC0, with the fields below.
+Fields that are not listed are zero.
+
+=============== ===============================================================
+Field           Value
+=============== ===============================================================
+Fmt             010 (3-DW header) when Message Upper Address is 0, else 011
+Type            00000
+Length          1
+Requester ID    ID of the bridge (4.5.2 of :doc:`registers`)
+First DW BE     1111
+Address         Message Upper Address, then Message Address with bits 1:0 zero
+Data            Byte 0 Message Data 7:0, byte 1 Message Data 15:8, bytes 2 and
+                3 zero
+=============== ===============================================================
+
+On the PHY lane, where byte 0 is in bits 31:24 (3.3), the data DW is
+therefore {Message Data 7:0, Message Data 15:8, 16'h0000}. The address and
+data are taken when the message is offered. A message once offered is held
+until the internal TLP source takes it, and is sent or discarded as 3.13.5
+specifies, even if MSI is disabled or the vector masked meanwhile. A rising
+edge while a message is still held sets the Pending Bit, and the second
+message follows the first.
+
+While MSI Enable is clear, the INTA wire of the bridge is its interrupt level,
+held low while Interrupt Disable is set. While MSI Enable is set the wire is
+low.
+
+3.12.6 INTx Aggregation
+-----------------------
+
+The switch keeps four virtual wires (INTA to INTD) for every downstream port.
+An Assert_INTx message passed on from port p by the internal function (3.13.1)
+sets wire w of port p, and a Deassert_INTx clears it. Repeated messages of the
+same level change nothing. INTx messages that arrive on port 0, or with a TC
+other than TC0 (so every one on VC1), are not passed on and change no wire.
+The wires of port p are cleared, and messages from
+port p are ignored, while the port is not in DL_Active, is contained, or its
+bridge is held in configuration reset or has Secondary Bus Reset set.
+
+Each wire is swizzled by the device number of its bridge on the internal bus,
+which is p-1 for port p. Wire w of port p and the INTA wire of bridge p drive
+upstream wire (w + p - 1) mod 4. The INTA wire of bridge 0 drives upstream
+INTA without swizzling. An upstream wire is asserted while any wire that
+drives it is asserted. The wires of the ports map as below.
+
+====== ========== ========== ========== ==========
+Port   INTA       INTB       INTC       INTD
+====== ========== ========== ========== ==========
+1, 5   INTA       INTB       INTC       INTD
+2, 6   INTB       INTC       INTD       INTA
+3, 7   INTC       INTD       INTA       INTB
+4      INTD       INTA       INTB       INTC
+====== ========== ========== ========== ==========
+
+The switch keeps the last level sent for each upstream wire. While an upstream
+wire differs from its sent level, a message is offered on port 0 that sets it:
+Assert_INTx when the wire is asserted, Deassert_INTx otherwise. Messages are
+offered one at a time, lowest wire first, and the sent level is updated when
+the message is offered. A wire that returns to its sent level before its
+message is offered sends nothing. A message once offered is held until the
+internal TLP source takes it, as in 3.12.5.
+
+The message has the header below. Fields that are not listed are zero.
+
+================ ===========================================================
+Field            Value
+================ ===========================================================
+Fmt              001 (4-DW header, no data)
+Type             10100 (local)
+TC, Attr, Length 0
+Requester ID     ID of bridge 0 (primary bus number, device 0, function 0)
+Message Code     20 to 23 for Assert_INTA to Assert_INTD, 24 to 27 for
+                 Deassert_INTA to Deassert_INTD
+================ ===========================================================
+
+While port 0 is not in DL_Active, no new message is offered and every sent
+level is cleared, because the upstream partner deasserts its wires from the
+switch when the link goes down. When port 0 returns to DL_Active, every
+upstream wire that is still asserted is sent again by Assert_INTx.
+
+3.12.7 Where Events Meet
+------------------------
+
+The table gives the outcome where hot-plug and interrupt events meet.
+
+================================================= ====================================================
+Case                                              Outcome
+================================================= ====================================================
+Command written before the previous power-on      Takes effect at once, see 3.12.3
+command completed
+Card removed while Powering                       Slot Off, PCC set to 1, Presence Detect Changed set,
+                                                  Command Completed set if a command is waiting
+                                                  (3.12.3), Power Fault Detected not set
+Card removed while On                             Presence Detect Changed set, power stays on until
+                                                  software turns it off
+Power fault while Powering                        Slot Off, PCC set to 1, Power Fault Detected set,
+                                                  Command Completed set if a command is waiting
+Power fault and a write of PCC in the same cycle  The fault wins, so the slot is Off and PCC is 1
+Power good and a power fault in the same cycle    The fault wins
+of Powering
+Status event and write of 1 to its bit in the     The bit stays set
+same cycle
+Assert_INTx from a contained port, or one not in  Ignored, the port's wires stay deasserted and
+DL_Active                                         nothing is sent
+Port contained or down while its wire is          Its wires are cleared, and Deassert_INTx is sent for
+asserted                                          each upstream wire that falls
+Several upstream wires change in one cycle        One message each, lowest wire first
+Interrupt level rises and falls while the vector  Pending Bit set then cleared, no message
+is masked
+================================================= ====================================================
+
+3.13 Messages
+=============
+
+The internal function terminates, copies or answers the messages that the
+routing of 3.6.3 delivers to it. These are the messages from port 0 that are
+broadcast, local or routed to the internal bus, the ERR, INTx and PME_TO_Ack
+messages from ports 1 to 7, and every message that the routing finds
+unsupported. Note that PME_TO_Ack from ports 1 to 7 is delivered to the
+internal function and not to port 0, because the switch gathers it. Messages
+are accepted one a cycle at most, in turn with the requests of 4.5 in
+:doc:`registers`, and each accepted message is counted once in one of the
+message counters.
+
+A message delivered because its destination port was down or contained is
+discarded and counted in INT_POSTED_DROP, and none of the rules below applies
+to it.
+
+3.13.1 Received Messages
+------------------------
+
+The action on a message depends on its code, the port it arrived on and its
+routing. The rows below are tried from the top, and the first that matches
+decides. Codes are in hexadecimal.
+
+=================================== =========== ================================ ==============
+Message (code)                      Arrives on  Action                           Counter
+=================================== =========== ================================ ==============
+Any message with a TC other than 0, Any port    Discarded                        INT_MSG_DROP
+except a vendor-defined message
+(7E, 7F) that is not broadcast
+Broadcast message with data         Port 0      Discarded                        INT_MSG_DROP
+PME_Turn_Off (19), Unlock (00),     Port 0      Copied to the downstream ports   INT_MSG_BCAST
+broadcast vendor-defined (7E, 7F)               (3.13.2)
+ERR_COR (30), ERR_NONFATAL (31),    Ports 1 to  Passed to the error units        INT_MSG_ERR
+ERR_FATAL (33)                      7
+Assert_INTx (20 to 23),             Ports 1 to  Passed to INTx aggregation       INT_MSG_INTX
+Deassert_INTx (24 to 27)            7
+PME_TO_Ack (1B)                     Ports 1 to  Gathered (3.13.3)                INT_MSG_OTHER
+                                    7
+Set_Slot_Power_Limit (50)           Port 0      Consumed without effect          INT_MSG_OTHER
+Vendor-defined type 1 (7F)          Any port    Discarded silently               INT_MSG_OTHER
+Any other message                   Any port    Unsupported Request, discarded   INT_MSG_DROP
+=================================== =========== ================================ ==============
+
+A row that names a code matches only a message with the routing that the base
+specification gives that code, except the vendor-defined rows, which take the
+routing they name (broadcast) or any routing (type 1).
+
+The base specification requires TC0 for every message it defines other than
+vendor-defined messages, and a receiver treats another TC as a Malformed TLP.
+The internal function discards such a message without effect. It does not log
+a Malformed TLP error, which is left to the ingress checks of 3.6.1. A
+vendor-defined broadcast with a TC other than 0 is discarded as well, because
+the ordering barrier of a copy is kept on VC0 only. Since TC0 always maps to
+VC0, an INTx message that arrives on VC1 is always discarded. An ERR or INTx
+message arriving on port 0, and a PME_TO_Ack, Set_Slot_Power_Limit or
+broadcast other than vendor-defined type 1 arriving on ports 1 to 7, are
+unsupported and fall to the last row.
+
+An ERR message is passed on with its arrival port, its severity (from the
+code) and its requester ID (header bytes 4 and 5). The error units decide
+whether it is forwarded upstream (3.11). An INTx message is passed on with its
+arrival port, its wire (code bits 1:0, INTA to INTD) and its level (asserted
+for codes 20 to 23). Aggregation is specified in 3.12.
+
+3.13.2 Broadcast Copies
+-----------------------
+
+A broadcast message accepted from port 0 is copied to every downstream port in
+DL_Active. The copies of one message are queued together, in one cycle, in the
+per-port queues of the internal TLP source that also hold the completions of
+4.5.2 in :doc:`registers` (four entries a port). If one of these queues is
+full, the internal function holds the message and accepts nothing else until
+every one of them has room, so a copy is never lost to a full queue. The
+queues see the DL state of a port one cycle late, and a port counts as in
+DL_Active here when it was in DL_Active in the previous cycle.
+
+A copy carries the header of the message unchanged, with its digest if it has
+one, and is sent on VC0. It is sent only after every posted request that port
+0 queued for the same port on VC0 before the message, so it never passes them
+(3.6.4). Copies and completions for one port leave in the order in which they
+were queued.
+
+A downstream port that is not in DL_Active when the copies are queued gets no
+copy and counts one in INT_BCAST_DROP. A copy that is still queued when its
+port leaves DL_Active is discarded and counted in INT_BCAST_DROP as well.
+
+3.13.3 PME_Turn_Off and PME_TO_Ack
+----------------------------------
+
+When the copies of PME_Turn_Off are queued, the internal function records the
+set of ports that received one. A port leaves the set when a PME_TO_Ack
+arrives from it or when it leaves DL_Active. Once the set is empty, one
+PME_TO_Ack is requested for port 0 (3.13.5). If no downstream port received a
+copy, the PME_TO_Ack is requested at once.
+
+The PME_TO_Ack sent on port 0 has the header below. Fields that are not listed
+are zero.
+
+================ ===========================================================
+Field            Value
+================ ===========================================================
+Fmt              001 (4-DW header, no data)
+Type             10101 (gathered and routed to the Root Complex)
+TC, Attr, Length 0
+Requester ID     ID of bridge 0 (primary bus number, device 0, function 0)
+Message Code     1B
+================ ===========================================================
+
+A PME_TO_Ack from a port outside the set, or while no PME_Turn_Off is
+outstanding, is consumed without effect. A second PME_Turn_Off that arrives
+before the PME_TO_Ack has been requested replaces the set with the ports that
+receive its own copies. The acknowledgements gathered for the first are then
+forgotten, and one PME_TO_Ack answers both. If the PME_TO_Ack of the first has
+already been requested, it is sent, and the second is gathered and answered on
+its own. The set is cleared without a PME_TO_Ack when port 0 leaves DL_Active.
+
+3.13.4 Completion Status
+------------------------
+
+The internal function completes every non-posted request it receives, with the
+fields of 4.5.2 in :doc:`registers`. The status is given by the first row below
+that matches.
+
+================================================ ======
+Request                                          Status
+================================================ ======
+Marked by its ingress port as an ACS violation   CA
+(``abort``)
+Configuration request with a target (4.5.1 in    SC
+:doc:`registers`)
+Flushed because its destination port *p* is      CA
+contained, while DPC Completion Control of
+bridge *p* is set (3.11.3)
+Any other request                                UR
+================================================ ======
+
+A CA completion has the fields of the UR completion for the same request,
+other than its status. INT_CA_CPL counts CA completions and INT_UR_CPL counts
+UR completions.
+
+3.13.5 Switch-Generated TLPs on Port 0
+--------------------------------------
+
+Port 0 has two queues of switch-generated TLPs, each of four entries: the
+completion queue of 4.5.2 in :doc:`registers`, and a message queue fed by the
+requesters below.
+
+=============== ==============================================================
+Requester       TLPs
+=============== ==============================================================
+ERR             ERR_COR, ERR_NONFATAL and ERR_FATAL of the error units (3.11)
+PME             PME_TO_Ack (3.13.3)
+INTX            Assert_INTx and Deassert_INTx of INTx aggregation (3.12)
+MSI0 to MSI7    MSI writes of bridges 0 to 7 (3.12)
+=============== ==============================================================
+
+A requester holds its TLP until the message queue takes it. The queue takes
+one TLP a cycle while it has room, choosing among the waiting requesters in
+round-robin order from the one after the requester taken last, so a requester
+waits for at most ten others. When both queues hold TLPs, port 0 takes them
+from the two queues in turn. A TLP presented to the egress scheduler stays
+presented until it is sent. TLPs of one requester leave in the order taken,
+and the order between requesters, and between messages and completions, is
+free.
+
+While port 0 is not in DL_Active (seen one cycle late, as in 3.13.2), every
+waiting requester is taken in the same cycle and its TLP is discarded and
+counted in INT_UP_DROP. The bridges are held in reset then, and a message kept
+until the link returns would report state that no longer exists. Messages
+still queued when port 0 leaves DL_Active are discarded and counted in
+INT_UP_DROP, and completions in INT_CPL_DROP.

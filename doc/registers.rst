@@ -57,26 +57,31 @@ which leave the registers of sections 2 and 3 unchanged.
 The global registers hold the identification, the data link timer limits, the
 summary of the port states and the counters of the internal function.
 
-=======  ===============  ======  ===========  =============================================
-Offset   Name             Access  Reset        Description
-=======  ===============  ======  ===========  =============================================
-0x0000   ID               RO      0x47535750   Block identifier
-0x0004   VERSION          RO      0x00010000   Bits 31:16 major, bits 15:0 minor revision
-0x0008   SCRATCH          RW      0x00000000   Software scratch register
-0x000C   LINK_SUMMARY     RO      0x00000000   Four bits per port (table below)
-0x0010   ACKNAK_LIMIT     RW      0x00000064   Bits 15:0, AckNak latency limit in cycles
-0x0014   REPLAY_LIMIT     RW      0x0000012C   Bits 15:0, replay timer limit in cycles
-0x0018   UPDATEFC_LIMIT   RW      0x000000C8   Bits 15:0, UpdateFC timer limit in cycles
-0x001C   COUNTER_CLEAR    WO      0x00000000   Writing 1 to bit 0 clears every counter
-0x0020   INT_CFG_CPL      RO      0x00000000   Configuration requests completed with SC
-0x0024   INT_UR_CPL       RO      0x00000000   Completions sent with status UR
-0x0028   INT_POSTED_DROP  RO      0x00000000   Posted requests dropped by the internal completer
-0x002C   INT_CPL_DROP     RO      0x00000000   Completions dropped by the internal function
-0x0030   INT_MSG_BCAST    RO      0x00000000   Broadcast messages accepted
-0x0034   INT_MSG_INTX     RO      0x00000000   Assert_INTx and Deassert_INTx messages accepted
-0x0038   INT_MSG_ERR      RO      0x00000000   ERR_COR, ERR_NONFATAL and ERR_FATAL accepted
-0x003C   INT_MSG_OTHER    RO      0x00000000   Other messages accepted and discarded
-=======  ===============  ======  ===========  =============================================
+=======  ================  ======  ===========  =============================================
+Offset   Name              Access  Reset        Description
+=======  ================  ======  ===========  =============================================
+0x0000   ID                RO      0x47535750   Block identifier
+0x0004   VERSION           RO      0x00010000   Bits 31:16 major, bits 15:0 minor revision
+0x0008   SCRATCH           RW      0x00000000   Software scratch register
+0x000C   LINK_SUMMARY      RO      0x00000000   Four bits per port (table below)
+0x0010   ACKNAK_LIMIT      RW      0x00000064   Bits 15:0, AckNak latency limit in cycles
+0x0014   REPLAY_LIMIT      RW      0x0000012C   Bits 15:0, replay timer limit in cycles
+0x0018   UPDATEFC_LIMIT    RW      0x000000C8   Bits 15:0, UpdateFC timer limit in cycles
+0x001C   COUNTER_CLEAR     WO      0x00000000   Writing 1 to bit 0 clears every counter
+0x0020   INT_CFG_CPL       RO      0x00000000   Configuration requests completed with SC
+0x0024   INT_UR_CPL        RO      0x00000000   Completions sent with status UR
+0x0028   INT_POSTED_DROP   RO      0x00000000   Posted requests dropped by the internal completer
+0x002C   INT_CPL_DROP      RO      0x00000000   Completions dropped by the internal function
+0x0030   INT_MSG_BCAST     RO      0x00000000   Broadcast messages accepted
+0x0034   INT_MSG_INTX      RO      0x00000000   Assert_INTx and Deassert_INTx messages accepted
+0x0038   INT_MSG_ERR       RO      0x00000000   ERR_COR, ERR_NONFATAL and ERR_FATAL accepted
+0x003C   INT_MSG_OTHER     RO      0x00000000   Other messages accepted and discarded
+0x0040   INT_CA_CPL        RO      0x00000000   Completions sent with status CA
+0x0044   INT_MSG_DROP      RO      0x00000000   Messages discarded as unsupported or malformed
+0x0048   INT_BCAST_DROP    RO      0x00000000   Broadcast copies not sent
+0x004C   INT_ERR_FWD_DROP  RO      0x00000000   ERR messages received and not forwarded
+0x0050   INT_UP_DROP       RO      0x00000000   Switch-generated messages discarded on port 0
+=======  ================  ======  ===========  =============================================
 
 The timer limits apply to all eight ports. Bits 31:16 of the three limit registers
 read as zero. COUNTER_CLEAR reads as zero.
@@ -101,12 +106,23 @@ write handshake to COUNTER_CLEAR and in the cycle after it are not counted.
 
 The internal function counts as follows. INT_CFG_CPL counts configuration requests
 that completed with Successful Completion, reads and writes alike. INT_UR_CPL counts
-every Unsupported Request completion that the internal completer generates.
-INT_POSTED_DROP counts posted requests other than messages that reach the internal
-completer, whatever the reason. INT_CPL_DROP counts completions routed to the
-internal function, and generated completions discarded because their port left
-DL_Active before they were sent. The message counters count messages routed to the
-internal function. A broadcast message is counted as INT_MSG_BCAST whatever its code.
+every Unsupported Request completion that the internal completer generates, and
+INT_CA_CPL every Completer Abort completion. INT_POSTED_DROP counts posted requests
+other than messages that reach the internal completer, whatever the reason, and
+messages delivered because their destination was down or contained. INT_CPL_DROP
+counts completions routed to the internal function, and generated completions
+discarded because their port left DL_Active before they were sent.
+
+Every other message that reaches the internal function is counted once, in
+INT_MSG_BCAST, INT_MSG_INTX, INT_MSG_ERR, INT_MSG_OTHER or INT_MSG_DROP, by the
+rules of section 3.13.1 of :doc:`interface`. INT_BCAST_DROP counts one for every
+downstream port that gets no copy of a broadcast message because it is not in
+DL_Active, and one for every copy discarded from its queue because its port left
+DL_Active. INT_ERR_FWD_DROP counts ERR messages from ports 1 to 7 that the error
+units do not forward upstream because SERR# Enable is clear. INT_UP_DROP counts the
+switch-generated messages for port 0 (ERR, PME_TO_Ack, INTx and MSI) discarded
+because port 0 was not in DL_Active. Several events of one counter in a cycle add
+together.
 
 4.3 Port Registers
 ==================
@@ -152,7 +168,7 @@ Bit    Field           Description
 4      VC0_READY       VC0 flow control initialization done
 5      VC1_READY       VC1 flow control initialization done
 8      LINK_DISABLE    The port is holding its link disabled
-9      CONTAINED       The port is contained (always 0 in this version)
+9      CONTAINED       The port is contained (section 3.11.3 of :doc:`interface`)
 12     PRESENCE        Slot presence detect input (downstream ports only)
 13     POWER_GOOD      Slot power good input (downstream ports only)
 14     POWER_FAULT     Slot power fault input (downstream ports only)
@@ -246,7 +262,8 @@ bus numbers and windows.
 
 The PCI Express capability (version 2) is placed at 0x40. Bridge 0 reports the
 Upstream Port of a Switch (type 0x5), and bridges 1 to 7 report the Downstream Port
-of a Switch (type 0x6) with a slot. Slot registers read as zero on bridge 0.
+of a Switch (type 0x6) with a slot. The slot registers at 0x54 and 0x58 are given in
+section 4.4.3.1 and read as zero on bridge 0.
 
 ======  ======  ======================================  ======  ===========
 Offset  Bits    Field                                   Access  Reset
@@ -276,26 +293,6 @@ Offset  Bits    Field                                   Access  Reset
 0x50    19:16   Current Link Speed                      RO      0x4
 0x50    25:20   Negotiated Link Width                   RO      note 1
 0x50    29      Data Link Layer Link Active             RO      note 2
-0x54    0       Attention Button Present                RO      1
-0x54    1       Power Controller Present                RO      1
-0x54    3       Attention Indicator Present             RO      1
-0x54    4       Power Indicator Present                 RO      1
-0x54    6       Hot-Plug Capable                        RO      1
-0x54    18      No Command Completed Support            RO      1
-0x54    31:19   Physical Slot Number                    RO      *p*
-0x58    0       Attention Button Pressed Enable         RW      0
-0x58    1       Power Fault Detected Enable             RW      0
-0x58    3       Presence Detect Changed Enable          RW      0
-0x58    5       Hot-Plug Interrupt Enable               RW      0
-0x58    7:6     Attention Indicator Control             RW      0x3
-0x58    9:8     Power Indicator Control                 RW      0x3
-0x58    10      Power Controller Control                RW      0
-0x58    12      DLL State Changed Enable                RW      0
-0x58    16      Attention Button Pressed                RW1C    0
-0x58    17      Power Fault Detected                    RW1C    0
-0x58    19      Presence Detect Changed                 RW1C    0
-0x58    22      Presence Detect State                   RO      note 3
-0x58    24      Data Link Layer State Changed           RW1C    0
 0x6C    7:1     Supported Link Speeds Vector            RO      0x0F
 0x70    3:0     Target Link Speed                       RW      0x4
 ======  ======  ======================================  ======  ===========
@@ -304,24 +301,71 @@ Notes on the table:
 
 1. Negotiated Link Width reads 0x04 while LinkUp is high and zero otherwise.
 2. Data Link Layer Link Active reads 1 while the port is in DL_Active.
-3. Presence Detect State follows the port's slot presence input.
 
-The slot outputs of port *p* follow the registers of bridge *p*. The power enable
-output is the inverse of Power Controller Control, so a slot is powered from reset.
-The attention and power indicator outputs carry the two bits of their control fields.
-Attention Button Pressed and Power Fault Detected are set on a rising edge of their
-inputs. Presence Detect Changed is set on either edge of the presence input, and Data
-Link Layer State Changed on entry to and exit from DL_Active. The slot inputs are
-asynchronous and pass a two-flop synchronizer, so the registers see them two cycles
-late. Edges in the first three cycles after reset are ignored, so a slot that is
-occupied at reset does not report a change. When a status event and a write of 1 to the same bit fall in one cycle, the
-bit stays set. Hot-plug events raise no interrupt in this version.
+4.4.3.1 Slot Registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Bridges 1 to 7 each control the slot of their port through the Slot Capabilities,
+Slot Control and Slot Status registers. The slot has an attention button, a power
+controller and both indicators, supports Command Completed, and has no MRL sensor and
+no electromechanical interlock. The behaviour behind these registers is given in
+section 3.12 of :doc:`interface`.
+
+Slot Capabilities describes the slot as listed below. Its other bits read as zero.
+
+======  ======  ======================================  ======  ===========
+Offset  Bits    Field                                   Access  Reset
+======  ======  ======================================  ======  ===========
+0x54    0       Attention Button Present                RO      1
+0x54    1       Power Controller Present                RO      1
+0x54    3       Attention Indicator Present             RO      1
+0x54    4       Power Indicator Present                 RO      1
+0x54    6       Hot-Plug Capable                        RO      1
+0x54    18      No Command Completed Support            RO      0
+0x54    31:19   Physical Slot Number                    RO      *p*
+======  ======  ======================================  ======  ===========
+
+Slot Control occupies bits 15:0 and Slot Status bits 31:16 of the word at 0x58, with
+the fields below. Bits not listed read as zero and ignore writes.
+
+======  ======  ======================================  ======  ===========
+Offset  Bits    Field                                   Access  Reset
+======  ======  ======================================  ======  ===========
+0x58    0       Attention Button Pressed Enable         RW      0
+0x58    1       Power Fault Detected Enable             RW      0
+0x58    3       Presence Detect Changed Enable          RW      0
+0x58    4       Command Completed Interrupt Enable      RW      0
+0x58    5       Hot-Plug Interrupt Enable               RW      0
+0x58    7:6     Attention Indicator Control             RWS     0x3
+0x58    9:8     Power Indicator Control                 RWS     0x3
+0x58    10      Power Controller Control                RWS     0
+0x58    12      DLL State Changed Enable                RW      0
+0x58    16      Attention Button Pressed                RW1C    0
+0x58    17      Power Fault Detected                    RW1C    0
+0x58    19      Presence Detect Changed                 RW1C    0
+0x58    20      Command Completed                       RW1C    0
+0x58    22      Presence Detect State                   RO      note 1
+0x58    24      Data Link Layer State Changed           RW1C    0
+======  ======  ======================================  ======  ===========
+
+Notes on the table:
+
+1. Presence Detect State reads the synchronized presence input of the slot.
+
+The fields marked RWS keep their values through the configuration resets of section
+4.4.7 and return to their reset values only on a core reset, so that a hot reset
+does not remove power from a slot. Power Controller Control is also set to 1 by
+hardware whenever the slot turns off, for example after a power fault. Any write
+that enables byte 0 or byte 1 of 0x58 is a hot-plug command, and a write that
+enables only bytes 2 and 3 clears status bits without issuing a command.
 
 4.4.4 MSI Capability
 --------------------
 
 The MSI capability is placed at 0x80 and is the last entry of the capability list.
-It supports 64-bit addresses and one vector without masking.
+It supports 64-bit addresses and one vector with per-vector masking. Multiple Message
+Enable is stored but has no effect, and the Message Data is sent unchanged. The
+rules for sending a message are given in section 3.12.5 of :doc:`interface`.
 
 ======  ======  ==============================  ======  ===========
 Offset  Bits    Field                           Access  Reset
@@ -329,12 +373,19 @@ Offset  Bits    Field                           Access  Reset
 0x80    7:0     Capability ID                   RO      0x05
 0x80    15:8    Next Capability Pointer         RO      0x00
 0x80    16      MSI Enable                      RW      0
+0x80    19:17   Multiple Message Capable        RO      0x0
 0x80    22:20   Multiple Message Enable         RW      0x0
 0x80    23      64-bit Address Capable          RO      1
+0x80    24      Per-Vector Masking Capable      RO      1
 0x84    31:2    Message Address 31:2            RW      0
 0x88    31:0    Message Upper Address           RW      0x00000000
 0x8C    15:0    Message Data                    RW      0x0000
+0x90    0       Mask Bit of vector 0            RW      0
+0x94    0       Pending Bit of vector 0         RO      0
 ======  ======  ==============================  ======  ===========
+
+Bits 1:0 of 0x84, bits 31:16 of 0x8C and bits 31:1 of 0x90 and 0x94 read as zero
+and ignore writes.
 
 4.4.5 Virtual Channel Capability
 --------------------------------
@@ -349,7 +400,7 @@ Offset   Bits    Field                           Access  Reset
 =======  ======  ==============================  ======  ===========
 0x100    15:0    Extended Capability ID          RO      0x0002
 0x100    19:16   Capability Version              RO      0x1
-0x100    31:20   Next Capability Offset          RO      0x000
+0x100    31:20   Next Capability Offset          RO      0x140
 0x104    2:0     Extended VC Count               RO      0x1
 0x110    7:0     VC0 Port Arb Capability         RO      0x01
 0x114    0       VC0 TC/VC Map, TC0              RO      1
@@ -372,18 +423,134 @@ Notes on the table:
 2. VC1 VC Negotiation Pending reads 1 while VC1 Enable is set and the port has not
    finished flow control initialization of VC1.
 
-4.4.6 Reserved Extended Space
------------------------------
+4.4.6 Error Capabilities
+------------------------
 
-Offsets 0x140 to 0x1FF of every bridge are kept free for the AER, ACS and DPC
-capabilities. In this version they read as zero, and the Next Capability Offset of
-the VC capability is 0x000.
+The AER capability is placed at 0x140 on every bridge. The ACS capability at 0x180
+and the DPC capability at 0x1A0 exist on bridges 1 to 7 only, and offsets 0x180 to
+0x1FF read as zero on bridge 0. Their behaviour is given in section 3.11 of
+:doc:`interface`. Access types ending in S are sticky, so these fields keep their
+values through the resets of section 4.4.7 and are cleared only by a core reset.
+
+4.4.6.1 Advanced Error Reporting
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The AER capability has the registers of a switch port and no root port registers.
+Its layout is listed below.
+
+======  ======  ======================================  ======  ===========
+Offset  Bits    Field                                   Access  Reset
+======  ======  ======================================  ======  ===========
+0x140   15:0    Extended Capability ID                  RO      0x0001
+0x140   19:16   Capability Version                      RO      0x2
+0x140   31:20   Next Capability Offset                  RO      note 1
+0x144   31:0    Uncorrectable Error Status              RW1CS   0x00000000
+0x148   31:0    Uncorrectable Error Mask                RWS     0x00000000
+0x14C   31:0    Uncorrectable Error Severity            RWS     note 2
+0x150   31:0    Correctable Error Status                RW1CS   0x00000000
+0x154   31:0    Correctable Error Mask                  RWS     0x00002000
+0x158   4:0     First Error Pointer                     ROS     0x00
+0x15C   31:0    Header Log DW 0                         ROS     0x00000000
+0x160   31:0    Header Log DW 1                         ROS     0x00000000
+0x164   31:0    Header Log DW 2                         ROS     0x00000000
+0x168   31:0    Header Log DW 3                         ROS     0x00000000
+======  ======  ======================================  ======  ===========
+
+Notes on the table:
+
+1. The Next Capability Offset is 0x180 on bridges 1 to 7 and 0x000 on bridge 0.
+2. The Severity register resets to 0x00062030 on bridges 1 to 7 and to 0x00062010
+   on bridge 0.
+
+The three uncorrectable registers share the bit layout below. Bits that are not
+listed read as zero in all three, and so does bit 5 on bridge 0.
+
+=====  ======================================  ==============
+Bit    Error                                   Severity reset
+=====  ======================================  ==============
+4      Data Link Protocol Error                1
+5      Surprise Down Error (bridges 1 to 7)    1
+12     Poisoned TLP Received                   0
+13     Flow Control Protocol Error             1
+16     Unexpected Completion                   0
+17     Receiver Overflow                       1
+18     Malformed TLP                           1
+20     Unsupported Request Error               0
+21     ACS Violation                           0
+=====  ======================================  ==============
+
+The two correctable registers share the bit layout below. Bits that are not listed
+read as zero in both.
+
+=====  ======================================  ==========
+Bit    Error                                   Mask reset
+=====  ======================================  ==========
+0      Receiver Error                          0
+6      Bad TLP                                 0
+7      Bad DLLP                                0
+8      REPLAY_NUM Rollover                     0
+12     Replay Timer Timeout                    0
+13     Advisory Non-Fatal Error                1
+=====  ======================================  ==========
+
+ECRC generation and checking, multiple header recording and the TLP prefix log are
+not implemented, so the other bits at 0x158 read as zero.
+
+4.4.6.2 Access Control Services
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ACS capability of bridges 1 to 7 has the fields below. P2P Egress Control and
+Direct Translated P2P are not implemented.
+
+======  ======  ======================================  ======  ===========
+Offset  Bits    Field                                   Access  Reset
+======  ======  ======================================  ======  ===========
+0x180   15:0    Extended Capability ID                  RO      0x000D
+0x180   19:16   Capability Version                      RO      0x1
+0x180   31:20   Next Capability Offset                  RO      0x1A0
+0x184   0       ACS Source Validation                   RO      1
+0x184   1       ACS Translation Blocking                RO      1
+0x184   2       ACS P2P Request Redirect                RO      1
+0x184   3       ACS P2P Completion Redirect             RO      1
+0x184   4       ACS Upstream Forwarding                 RO      1
+0x184   16      ACS Source Validation Enable            RW      0
+0x184   17      ACS Translation Blocking Enable         RW      0
+0x184   18      ACS P2P Request Redirect Enable         RW      0
+0x184   19      ACS P2P Completion Redirect Enable      RW      0
+0x184   20      ACS Upstream Forwarding Enable          RW      0
+======  ======  ======================================  ======  ===========
+
+4.4.6.3 Downstream Port Containment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DPC capability of bridges 1 to 7 has the fields below. The DPC interrupt uses
+the single MSI vector of the bridge. Root port extensions, poisoned TLP egress
+blocking, software triggering and DL_Active ERR_COR signalling are not implemented.
+
+======  ======  ======================================  ======  ===========
+Offset  Bits    Field                                   Access  Reset
+======  ======  ======================================  ======  ===========
+0x1A0   15:0    Extended Capability ID                  RO      0x001D
+0x1A0   19:16   Capability Version                      RO      0x1
+0x1A0   31:20   Next Capability Offset                  RO      0x000
+0x1A4   4:0     DPC Interrupt Message Number            RO      0x00
+0x1A4   17:16   DPC Trigger Enable                      RW      0x0
+0x1A4   18      DPC Completion Control                  RW      0
+0x1A4   19      DPC Interrupt Enable                    RW      0
+0x1A4   20      DPC ERR_COR Enable                      RW      0
+0x1A8   0       DPC Trigger Status                      RW1CS   0
+0x1A8   2:1     DPC Trigger Reason                      ROS     0x0
+0x1A8   3       DPC Interrupt Status                    RW1CS   0
+0x1A8   31:16   DPC Error Source ID                     ROS     0x0000
+======  ======  ======================================  ======  ===========
+
+Writing 1 to DPC Trigger Status releases the port as described in section 3.11.3.
 
 4.4.7 Configuration Resets
 --------------------------
 
 The configuration registers of a bridge return to their reset values while any
-condition below holds. No register is sticky in this version.
+condition below holds, except the sticky fields of sections 4.4.3.1 and 4.4.6.
 
 =============  ======================================================================
 Bridge         Held in reset while
@@ -395,7 +562,9 @@ Bridge         Held in reset while
 Writes that arrive while a bridge is held in reset are lost, including writes through
 the management window. The link of downstream port *p* is held disabled while port 0
 is not in DL_Active, or Secondary Bus Reset of bridge 0 or of bridge *p* is set, or
-Link Disable of bridge *p* is set, and follows these conditions one cycle later.
+Link Disable of bridge *p* is set, or port *p* is contained (section 3.11.3 of
+:doc:`interface`), or the slot of port *p* is not powered (section 3.12.2 of
+:doc:`interface`), and follows these conditions one cycle later.
 Port 0 is never disabled.
 
 4.4.8 Simultaneous Writes
@@ -451,18 +620,21 @@ I/O request, unsupported       Cpl, status UR, byte count 4, lower address 0
 AtomicOp, unsupported          Cpl, status UR, byte count of the operand size, lower
                                address 0
 Posted request, unsupported    None, counted in INT_POSTED_DROP
-Message                        None, counted by type (in INT_POSTED_DROP if flushed)
+Message                        None, handled and counted as in section 3.13 of
+                               :doc:`interface`
 Completion                     None, counted in INT_CPL_DROP
 =============================  =========================================================
 
 A non-posted request that is delivered because its destination went down or was
-flushed is completed with status UR in the same way. Every completion copies the
+flushed is completed with status UR in the same way, or with status CA where section
+3.13.4 of :doc:`interface` says so. Every completion copies the
 requester ID, tag (with T9 and T8), TC and the attributes of its request and leaves
 EP and TD clear. It is queued on VC0 of its port, with the RO and IDO attributes as
 its ordering flags and its completer ID as its ordering ID.
 
-Completions wait in a queue of four entries per port. The completer stops taking
-requests while the queue of its oldest completion is full. A completion whose port
+Completions wait in a queue of four entries per port, which also holds the copies of
+broadcast messages. The completer stops taking requests while the queue of its oldest
+completion is full, or while a queue that a broadcast message is copied into is full. A completion whose port
 is not in DL_Active is discarded and counted in INT_CPL_DROP, and so is every
 completion still queued for a port when it leaves DL_Active.
 

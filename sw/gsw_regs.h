@@ -34,6 +34,11 @@
 #define GSW_INT_MSG_INTX            0x0034u
 #define GSW_INT_MSG_ERR             0x0038u
 #define GSW_INT_MSG_OTHER           0x003Cu
+#define GSW_INT_CA_CPL              0x0040u
+#define GSW_INT_MSG_DROP            0x0044u
+#define GSW_INT_BCAST_DROP          0x0048u
+#define GSW_INT_ERR_FWD_DROP        0x004Cu
+#define GSW_INT_UP_DROP             0x0050u
 
 #define GSW_ID_VALUE                0x47535750u
 #define GSW_VERSION_MAJOR_MASK      0xFFFF0000u
@@ -157,9 +162,20 @@
 #define GSW_CFG_LNK_STS_WIDTH_MASK  0x03F00000u
 #define GSW_CFG_LNK_STS_DLL_ACTIVE  0x20000000u
 
+#define GSW_CFG_SLOT_CAP_BUTTON     0x00000001u
+#define GSW_CFG_SLOT_CAP_POWER_CTL  0x00000002u
+#define GSW_CFG_SLOT_CAP_ATTN_IND   0x00000008u
+#define GSW_CFG_SLOT_CAP_POWER_IND  0x00000010u
+#define GSW_CFG_SLOT_CAP_HOT_PLUG   0x00000040u
+#define GSW_CFG_SLOT_CAP_NO_CMD_CPL 0x00040000u
+#define GSW_CFG_SLOT_CAP_NUM_MASK   0xFFF80000u
+#define GSW_CFG_SLOT_CAP_NUM_SHIFT  19u
+#define GSW_CFG_SLOT_CAP_VALUE(p)   (0x0000005Bu | ((uint32_t)(p) << 19))
+
 #define GSW_CFG_SLOT_CTL_BUTTON_EN  0x00000001u
 #define GSW_CFG_SLOT_CTL_FAULT_EN   0x00000002u
 #define GSW_CFG_SLOT_CTL_PRES_EN    0x00000008u
+#define GSW_CFG_SLOT_CTL_CMD_CPL_EN 0x00000010u
 #define GSW_CFG_SLOT_CTL_HP_INT_EN  0x00000020u
 #define GSW_CFG_SLOT_CTL_ATTN_MASK  0x000000C0u
 #define GSW_CFG_SLOT_CTL_ATTN_SHIFT 6u
@@ -167,12 +183,15 @@
 #define GSW_CFG_SLOT_CTL_PIND_SHIFT 8u
 #define GSW_CFG_SLOT_CTL_POWER_OFF  0x00000400u
 #define GSW_CFG_SLOT_CTL_DLL_EN     0x00001000u
+#define GSW_CFG_SLOT_CTL_RESET      0x000003C0u
 #define GSW_CFG_SLOT_STS_BUTTON     0x00010000u
 #define GSW_CFG_SLOT_STS_FAULT      0x00020000u
 #define GSW_CFG_SLOT_STS_PRES_CHG   0x00080000u
+#define GSW_CFG_SLOT_STS_CMD_CPL    0x00100000u
 #define GSW_CFG_SLOT_STS_PRESENCE   0x00400000u
 #define GSW_CFG_SLOT_STS_DLL_CHG    0x01000000u
-#define GSW_CFG_SLOT_STS_RW1C       0x010B0000u
+#define GSW_CFG_SLOT_STS_RW1C       0x011B0000u
+#define GSW_SLOT_POWER_ON_TIMEOUT   16384u
 
 #define GSW_IND_ON                  0x1u
 #define GSW_IND_BLINK               0x2u
@@ -183,9 +202,23 @@
 #define GSW_CFG_MSI_ADDR            0x084u
 #define GSW_CFG_MSI_ADDR_HI         0x088u
 #define GSW_CFG_MSI_DATA            0x08Cu
+#define GSW_CFG_MSI_MASK            0x090u
+#define GSW_CFG_MSI_PENDING         0x094u
 
 #define GSW_CFG_MSI_ENABLE          0x00010000u
+#define GSW_CFG_MSI_MMC_MASK        0x000E0000u
 #define GSW_CFG_MSI_MME_MASK        0x00700000u
+#define GSW_CFG_MSI_64BIT           0x00800000u
+#define GSW_CFG_MSI_PVM             0x01000000u
+#define GSW_CFG_MSI_CTL_RESET       0x01800005u
+#define GSW_CFG_MSI_ADDR_MASK       0xFFFFFFFCu
+#define GSW_CFG_MSI_DATA_MASK       0x0000FFFFu
+#define GSW_CFG_MSI_VECTOR0         0x00000001u
+
+/* INTx message codes, wire w = 0 (INTA) to 3 (INTD) */
+#define GSW_MSG_ASSERT_INTX(w)      (0x20u + (uint32_t)(w))
+#define GSW_MSG_DEASSERT_INTX(w)    (0x24u + (uint32_t)(w))
+#define GSW_INTX_SWIZZLE(p, w)      (((uint32_t)(w) + (uint32_t)(p) - 1u) & 3u)
 
 /* Virtual channel capability */
 #define GSW_CFG_VC_HDR              0x100u
@@ -198,5 +231,70 @@
 #define GSW_CFG_VC_TC_MAP_MASK      0x000000FFu
 #define GSW_CFG_VC_ENABLE           0x80000000u
 #define GSW_CFG_VC_NEG_PENDING      0x00020000u
+
+/* Advanced error reporting */
+#define GSW_CFG_AER_HDR             0x140u
+#define GSW_CFG_AER_UNC_STS         0x144u
+#define GSW_CFG_AER_UNC_MASK        0x148u
+#define GSW_CFG_AER_UNC_SEV         0x14Cu
+#define GSW_CFG_AER_COR_STS         0x150u
+#define GSW_CFG_AER_COR_MASK        0x154u
+#define GSW_CFG_AER_CAP_CTL         0x158u
+#define GSW_CFG_AER_HDR_LOG(k)      (0x15Cu + 4u * (uint32_t)(k))
+
+#define GSW_AER_UNC_DL_PROTOCOL     0x00000010u
+#define GSW_AER_UNC_SURPRISE_DOWN   0x00000020u
+#define GSW_AER_UNC_POISONED        0x00001000u
+#define GSW_AER_UNC_FC_PROTOCOL     0x00002000u
+#define GSW_AER_UNC_UNEXPECTED_CPL  0x00010000u
+#define GSW_AER_UNC_RX_OVERFLOW     0x00020000u
+#define GSW_AER_UNC_MALFORMED       0x00040000u
+#define GSW_AER_UNC_UNSUPPORTED     0x00100000u
+#define GSW_AER_UNC_ACS_VIOLATION   0x00200000u
+#define GSW_AER_UNC_SEV_RESET       0x00062030u
+#define GSW_AER_UNC_SEV_RESET_UP    0x00062010u
+
+#define GSW_AER_COR_RECEIVER        0x00000001u
+#define GSW_AER_COR_BAD_TLP         0x00000040u
+#define GSW_AER_COR_BAD_DLLP        0x00000080u
+#define GSW_AER_COR_REPLAY_ROLLOVER 0x00000100u
+#define GSW_AER_COR_REPLAY_TIMEOUT  0x00001000u
+#define GSW_AER_COR_ADVISORY        0x00002000u
+#define GSW_AER_COR_MASK_RESET      0x00002000u
+
+#define GSW_AER_FEP_MASK            0x0000001Fu
+
+/* Access control services, bridges 1 to 7 */
+#define GSW_CFG_ACS_HDR             0x180u
+#define GSW_CFG_ACS_CAP_CTL         0x184u
+
+#define GSW_ACS_CAP_MASK            0x0000001Fu
+#define GSW_ACS_SRC_VALID           0x00010000u
+#define GSW_ACS_TRANS_BLOCK         0x00020000u
+#define GSW_ACS_REQ_REDIRECT        0x00040000u
+#define GSW_ACS_CPL_REDIRECT        0x00080000u
+#define GSW_ACS_UPSTREAM_FWD        0x00100000u
+
+/* Downstream port containment, bridges 1 to 7 */
+#define GSW_CFG_DPC_HDR             0x1A0u
+#define GSW_CFG_DPC_CAP_CTL         0x1A4u
+#define GSW_CFG_DPC_STS_SRC         0x1A8u
+
+#define GSW_DPC_TRIGGER_EN_MASK     0x00030000u
+#define GSW_DPC_TRIGGER_EN_SHIFT    16u
+#define GSW_DPC_TRIGGER_FATAL       0x1u
+#define GSW_DPC_TRIGGER_NONFATAL    0x2u
+#define GSW_DPC_CPL_CTL_CA          0x00040000u
+#define GSW_DPC_INT_EN              0x00080000u
+#define GSW_DPC_ERR_COR_EN          0x00100000u
+#define GSW_DPC_TRIGGER_STS         0x00000001u
+#define GSW_DPC_REASON_MASK         0x00000006u
+#define GSW_DPC_REASON_SHIFT        1u
+#define GSW_DPC_REASON_UNCOR        0x0u
+#define GSW_DPC_REASON_NONFATAL     0x1u
+#define GSW_DPC_REASON_FATAL        0x2u
+#define GSW_DPC_INT_STS             0x00000008u
+#define GSW_DPC_SOURCE_ID_MASK      0xFFFF0000u
+#define GSW_DPC_SOURCE_ID_SHIFT     16u
 
 #endif /* GSW_REGS_H */
