@@ -56,7 +56,8 @@ pick_operator() {
   return 1
 }
 
-next_id=$(( $(grep -c -v '^#' "$table" || true) + 1 ))
+# Ids follow the largest in the table, because rows whose lines are gone leave it
+next_id=$(( $(grep -v '^#' "$table" | cut -f 1 | sort -n | tail -n 1) + 1 ))
 control=$(( (count + 1) / 2 ))
 data=$(( count - control ))
 

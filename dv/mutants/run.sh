@@ -2,16 +2,18 @@
 # ============================================================================
 # run.sh : apply each planted fault to a copy and run its test
 # ============================================================================
-# usage: run.sh OUTDIR JOBS SIM_RUN
-#   Rows of table.tsv whose unit is listed in units.txt are run. A fault is
-#   killed when its test fails on an assertion, a check or the cycle watchdog;
-#   a copy that does not build, or a run that times out, is not a kill.
+# usage: run.sh OUTDIR JOBS SIM_RUN [UNITS]
+#   Rows of table.tsv whose unit is listed in UNITS (units.txt by default) are
+#   run. A fault is killed when its test fails on an assertion, a check or the
+#   cycle watchdog; a copy that does not build, or a run that times out, is not
+#   a kill. A row whose test is "proof" is proved equivalent by prove.sh.
 set -uo pipefail
 
 outdir=$1
 jobs=$2
 sim_run=$3
 here=$(cd "$(dirname "$0")" && pwd)
+units=$(realpath "${4:-$here/units.txt}")
 root=$(cd "$here/../.." && pwd)
 mkdir -p "$outdir"
 results=$root/build/results/mutants.txt
@@ -21,6 +23,14 @@ mkdir -p "$(dirname "$results")"
 mutate_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$6 new=$7 test=$8
   local copy=$outdir/$id
+  if [[ $test == proof ]]; then
+    if "$here/prove.sh" "$id" "$outdir/proof" > "$outdir/proof_$id.log" 2>&1; then
+      echo "PASS mutant.$id proved equivalent"
+    else
+      echo "FAIL mutant.$id not proved"
+    fi
+    return
+  fi
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$copy/"
@@ -59,13 +69,23 @@ mutate_one() {
 export -f mutate_one
 export outdir root sim_run here
 
-[[ -f $here/units.txt ]] || { echo "no units have mutants yet"; exit 0; }
+[[ -f $units ]] || { echo "no units have mutants yet"; exit 0; }
 grep -v '^#' "$here/table.tsv" |
   while IFS=$'\t' read -r id unit file line class old new test; do
-    grep -q -w "^$unit" "$here/units.txt" || continue
+    grep -q -w "^$unit" "$units" || continue
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test"
   done |
-  xargs -0 -n 8 -P "$jobs" bash -c 'mutate_one "$@"' _ >> "$results"
+  xargs -0 -n 8 -P "$jobs" bash -c 'mutate_one "$@"' _ > "$results.raw"
+
+# A survivor named in the known issues is reported as known, not as a failure
+while read -r verdict name rest; do
+  if [[ $verdict == FAIL && $rest == survived* ]] &&
+     grep -q "^$name " "$root/dv/known_issues.txt" 2> /dev/null; then
+    verdict=KNOWN
+  fi
+  echo "$verdict $name $rest"
+done < "$results.raw" > "$results"
+rm -f "$results.raw"
 
 sort -V "$results"
 ! grep -q ^FAIL "$results"
