@@ -49,11 +49,14 @@ class gsw_partner;
   bit       withhold[2][3];
   int       updatefc_refresh = 4000;
   int       initfc_gap       = 8;
+  int       initfc_delay;
   int       dllp_wait_limit  = 6;
   bit       keep_rx          = 1'b1;
   bit       trace;
   bit       drop_acks;
+  bit       mute_acks;
   bit       hold_tx;
+  int       tlp_beat_gap;
   bit       auto_complete;
   bit [15:0] completer_id;
 
@@ -74,6 +77,7 @@ class gsw_partner;
   int              ackd_seq = 4095;
   dw_q_t           tx_frame;
   int              tx_pos;
+  int              tx_gap_left;
   bit              tx_frame_active;
   bit              tx_frame_nullify;
   bit [31:0]       raw_dllps[$];
@@ -284,6 +288,7 @@ class gsw_partner;
     ackd_seq         = 4095;
     tx_frame.delete();
     tx_pos           = 0;
+    tx_gap_left      = 0;
     tx_frame_active  = 1'b0;
     tx_frame_nullify = 1'b0;
     raw_dllps.delete();
@@ -323,7 +328,7 @@ class gsw_partner;
     seen_init2[vc] = 1'b0;
     trio_sent[vc]  = 1'b0;
     init_index[vc] = 0;
-    init_gap[vc]   = 0;
+    init_gap[vc]   = initfc_delay;
     for (int cls = 0; cls < 3; cls++) begin
       link_hdr[vc][cls]  = adv_hdr[vc][cls];
       link_data[vc][cls] = adv_data[vc][cls];
@@ -722,7 +727,7 @@ class gsw_partner;
     cls  = int'(tlp.tclass());
     data = tlp.data_credits();
     if (phase[vc] != FC_DONE) return;
-    if (!credits_ok(vc, cls, data)) begin
+    if (!credits_ok(vc, cls, data) && !tlp.tx_ignore_credits) begin
       stall_cycles[vc][cls]++;
       return;
     end
@@ -774,7 +779,7 @@ class gsw_partner;
 
   function bit urgent_dllp();
     return raw_dllps.size() != 0 || nak_pending ||
-           (ack_pending && (ack_now || ack_timer >= ack_latency));
+           (ack_pending && !mute_acks && (ack_now || ack_timer >= ack_latency));
   endfunction
 
   // Next DLLP body by priority: raw, Nak, Ack, UpdateFC, InitFC
@@ -790,7 +795,7 @@ class gsw_partner;
       body = dllp_acknak(1'b1, (next_rcv_seq - 1) & 'hFFF);
       return 1;
     end
-    if (ack_pending && (ack_now || ack_timer >= ack_latency)) begin
+    if (ack_pending && !mute_acks && (ack_now || ack_timer >= ack_latency)) begin
       ack_pending = 1'b0;
       ack_now     = 1'b0;
       acks_sent++;
@@ -847,6 +852,12 @@ class gsw_partner;
     int        lane = 0;
     bit [31:0] body;
 
+    // Idle slots inside a TLP carry nothing, since a DLLP may not split a TLP
+    if (tx_frame_active && tx_pos != 0 && tx_gap_left != 0) begin
+      tx_gap_left--;
+      return beat;
+    end
+
     if (!tx_frame_active && !(urgent_dllp() && urgent_wait >= dllp_wait_limit)) start_frame();
 
     if (tx_frame_active) begin
@@ -863,7 +874,8 @@ class gsw_partner;
         beat.nullify    = tx_frame_nullify;
         tx_frame_active = 1'b0;
       end else begin
-        lane = 8;
+        lane        = 8;
+        tx_gap_left = tlp_beat_gap;
       end
     end
 

@@ -34,6 +34,7 @@ class gsw_phy_ctl;
   int unsigned rx_bad_dllp;
   int unsigned tx_bad_lcrc;
   int unsigned tx_bad_dllp;
+  int unsigned rx_framing;
   int unsigned rx_lcrc_per_mille;
   int unsigned tx_lcrc_per_mille;
 
@@ -58,6 +59,7 @@ class gsw_phy_ctl;
   longint unsigned injected_rx_lcrc;
   longint unsigned injected_rx_nullify;
   longint unsigned injected_rx_dllp;
+  longint unsigned injected_rx_framing;
   longint unsigned injected_tx_lcrc;
   longint unsigned injected_tx_dllp;
   longint unsigned link_drops;

@@ -163,6 +163,13 @@ module gsw_phy_model
           rx_in_tlp = 1'b0;
         end
         if (spoil_dllp(beat, ctl.rx_bad_dllp) != '0) ctl.injected_rx_dllp++;
+      end else if (forward_q && up && !rx_in_tlp && ctl.rx_framing != 0) begin
+        // A TLP end with no TLP started, in a free beat slot
+        beat.valid    = 1'b1;
+        beat.tlp_end  = 1'b1;
+        beat.end_lane = 3'd3;
+        ctl.rx_framing--;
+        ctl.injected_rx_framing++;
       end
       if (!up) rx_in_tlp = 1'b0;
       phy_rx_o <= beat;

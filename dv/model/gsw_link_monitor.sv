@@ -30,6 +30,7 @@ module gsw_link_monitor
     end else begin
       env.cycle++;
       for (int port = 0; port < NUM_PORTS; port++) begin
+        env.note_link_disable(port, link_disable_o[port]);
         env.rx_beat(port, phy_rx_i[port], link_up_i[port]);
         env.tx_beat(port, phy_tx_o[port], phy_tx_ready_i[port], link_up_i[port]);
         if (link_disable_o[port]) begin

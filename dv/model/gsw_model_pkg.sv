@@ -19,13 +19,59 @@ package gsw_model_pkg;
   localparam int CFG_PREF_BASE_U = 10;
   localparam int CFG_PREF_LIM_U  = 11;
   localparam int CFG_BRIDGE_CTRL = 15;
+  localparam int CFG_DEV_CTRL    = 18;
   localparam int CFG_VC_CAP      = 64;
   localparam int CFG_VC0_RES_CTL = 69;
   localparam int CFG_VC1_RES_CTL = 72;
 
+  // Error capabilities, DW indices
+  localparam int CFG_AER          = 80;
+  localparam int CFG_AER_UNC_STS  = 81;
+  localparam int CFG_AER_UNC_MASK = 82;
+  localparam int CFG_AER_UNC_SEV  = 83;
+  localparam int CFG_AER_COR_STS  = 84;
+  localparam int CFG_AER_COR_MASK = 85;
+  localparam int CFG_AER_CTRL     = 86;
+  localparam int CFG_AER_HDR_LOG  = 87;
+  localparam int CFG_ACS          = 96;
+  localparam int CFG_ACS_CTRL     = 97;
+  localparam int CFG_DPC          = 104;
+  localparam int CFG_DPC_CTRL     = 105;
+  localparam int CFG_DPC_STATUS   = 106;
+
   localparam logic [31:0] CMD_MEM_ENABLE = 32'h0000_0002;
   localparam logic [31:0] CMD_BUS_MASTER = 32'h0000_0004;
   localparam logic [31:0] CTRL_SEC_RESET = 32'h0040_0000;
+  localparam logic [31:0] CMD_SERR       = 32'h0000_0100;
+  localparam logic [31:0] CTRL_SERR      = 32'h0002_0000;
+
+  // AER status bits, uncorrectable and correctable
+  localparam int UNC_DL_PROTOCOL    = 4;
+  localparam int UNC_SURPRISE_DOWN  = 5;
+  localparam int UNC_POISONED       = 12;
+  localparam int UNC_FC_PROTOCOL    = 13;
+  localparam int UNC_COMPLETER_ABORT = 15;
+  localparam int UNC_UNEXPECTED_CPL = 16;
+  localparam int UNC_RX_OVERFLOW    = 17;
+  localparam int UNC_MALFORMED      = 18;
+  localparam int UNC_UNSUPPORTED    = 20;
+  localparam int UNC_ACS_VIOLATION  = 21;
+  localparam int COR_RECEIVER       = 0;
+  localparam int COR_BAD_TLP        = 6;
+  localparam int COR_BAD_DLLP       = 7;
+  localparam int COR_REPLAY_ROLL    = 8;
+  localparam int COR_REPLAY_TIMEOUT = 12;
+  localparam int COR_ADVISORY       = 13;
+
+  localparam logic [31:0] UNC_IMPLEMENTED = 32'h0037_3030;
+  localparam logic [31:0] COR_IMPLEMENTED = 32'h0000_31C1;
+  localparam logic [31:0] UNC_SEV_RESET   = 32'h0006_2030;
+  localparam logic [31:0] COR_MASK_RESET  = 32'h0000_2000;
+
+  // Error message codes
+  localparam logic [7:0] MSG_ERR_COR      = 8'h30;
+  localparam logic [7:0] MSG_ERR_NONFATAL = 8'h31;
+  localparam logic [7:0] MSG_ERR_FATAL    = 8'h33;
 
   // ==========================================================================
   // TLP transaction
@@ -40,6 +86,7 @@ package gsw_model_pkg;
     int         egress_vc;
     bit         optional;
     bit         broadcast_copy;
+    int         flushed_epoch;
     string      note;
     gsw_ref_tlp outputs[$];
 
@@ -51,6 +98,7 @@ package gsw_model_pkg;
       egress_vc  = 0;
       optional       = 1'b0;
       broadcast_copy = 1'b0;
+      flushed_epoch  = -1;
       note           = "";
     endfunction
 
@@ -210,6 +258,7 @@ package gsw_model_pkg;
       copy.egress_vc  = egress_vc;
       copy.optional   = optional;
       copy.broadcast_copy = broadcast_copy;
+      copy.flushed_epoch  = flushed_epoch;
       copy.note       = note;
       return copy;
     endfunction
@@ -390,6 +439,7 @@ package gsw_model_pkg;
     int          port;
     logic [31:0] regs   [int];
     logic [31:0] wmask  [int];
+    logic [31:0] w1c    [int];
     logic [31:0] known  [int];
 
     function new(int port_number);
@@ -400,6 +450,7 @@ package gsw_model_pkg;
     function void reset();
       regs.delete();
       wmask.delete();
+      w1c.delete();
       known.delete();
 
       // Type 1 header
@@ -413,7 +464,7 @@ package gsw_model_pkg;
       define_reg(CFG_PREF_BASE_U, 32'h0000_0000, 32'hFFFF_FFFF);
       define_reg(CFG_PREF_LIM_U,  32'h0000_0000, 32'hFFFF_FFFF);
       define_reg(13,              32'h0000_0040, 32'h0000_0000);
-      define_reg(CFG_BRIDGE_CTRL, 32'h0000_0000, 32'h0043_00FF);
+      define_reg(CFG_BRIDGE_CTRL, 32'h0000_0100, 32'h0043_00FF);
 
       // PCI Express capability: only the header word is fixed, the rest carries link state
       define_reg(16, (port == 0) ? 32'h0052_8010 : 32'h0162_8010, 32'h0000_0000);
@@ -422,6 +473,10 @@ package gsw_model_pkg;
         known[index] = 32'h0;
       end
 
+      // Only the enables of Device Control are modelled, not Device Status
+      define_reg(CFG_DEV_CTRL, 32'h0000_2810, 32'h0000_7CFF);
+      known[CFG_DEV_CTRL] = 32'h0000_FFFF;
+
       // MSI capability
       define_reg(32, 32'h0080_0005, 32'h0071_0000);
       define_reg(33, 32'h0000_0000, 32'hFFFF_FFFC);
@@ -429,7 +484,7 @@ package gsw_model_pkg;
       define_reg(35, 32'h0000_0000, 32'h0000_FFFF);
 
       // VC capability; negotiation pending bits follow the link
-      define_reg(CFG_VC_CAP,      32'h0001_0002, 32'h0000_0000);
+      define_reg(CFG_VC_CAP,      32'h1401_0002, 32'h0000_0000);
       define_reg(CFG_VC_CAP + 1,  32'h0000_0001, 32'h0000_0000);
       define_reg(CFG_VC_CAP + 4,  32'h0000_0001, 32'h0000_0000);
       define_reg(CFG_VC0_RES_CTL, 32'h8000_00FF, 32'h0000_00FE);
@@ -439,6 +494,36 @@ package gsw_model_pkg;
       define_reg(CFG_VC1_RES_CTL, 32'h0100_0000, 32'h8000_00FE);
       define_reg(CFG_VC_CAP + 9,  32'h0000_0000, 32'h0000_0000);
       known[CFG_VC_CAP + 9] = ~32'h0002_0000;
+
+      define_error_caps();
+      irq_define_regs(this);
+    endfunction
+
+    // AER on every bridge; ACS and DPC on downstream bridges
+    function void define_error_caps();
+      logic [31:0] unc_bits;
+      unc_bits = (port == 0) ? (UNC_IMPLEMENTED & ~32'h0000_0020) : UNC_IMPLEMENTED;
+      define_reg(CFG_AER, (port == 0) ? 32'h0002_0001 : 32'h1802_0001, 32'h0);
+      define_reg(CFG_AER_UNC_STS,  32'h0, 32'h0);
+      w1c[CFG_AER_UNC_STS] = unc_bits;
+      define_reg(CFG_AER_UNC_MASK, 32'h0, unc_bits);
+      define_reg(CFG_AER_UNC_SEV,  UNC_SEV_RESET & unc_bits, unc_bits);
+      define_reg(CFG_AER_COR_STS,  32'h0, 32'h0);
+      w1c[CFG_AER_COR_STS] = COR_IMPLEMENTED;
+      define_reg(CFG_AER_COR_MASK, COR_MASK_RESET, COR_IMPLEMENTED);
+      define_reg(CFG_AER_CTRL,     32'h0, 32'h0);
+      for (int index = 0; index < 4; index++) begin
+        define_reg(CFG_AER_HDR_LOG + index, 32'h0, 32'h0);
+      end
+      if (port == 0) begin
+        return;
+      end
+      define_reg(CFG_ACS,      32'h1A01_000D, 32'h0);
+      define_reg(CFG_ACS_CTRL, 32'h0000_001F, 32'h001F_0000);
+      define_reg(CFG_DPC,      32'h0001_001D, 32'h0);
+      define_reg(CFG_DPC_CTRL, 32'h0000_0000, 32'h001F_0000);
+      define_reg(CFG_DPC_STATUS, 32'h0, 32'h0);
+      w1c[CFG_DPC_STATUS] = 32'h0000_0009;
     endfunction
 
     function void define_reg(int index, logic [31:0] value, logic [31:0] writable);
@@ -453,10 +538,16 @@ package gsw_model_pkg;
       if (!regs.exists(index)) begin
         return;
       end
+      if (irq_config_write(this, index, byte_enable, data)) begin
+        return;
+      end
       byte_mask = {{8{byte_enable[3]}}, {8{byte_enable[2]}}, {8{byte_enable[1]}},
                    {8{byte_enable[0]}}};
       regs[index] = (regs[index] & ~(wmask[index] & byte_mask)) |
                     (data & wmask[index] & byte_mask);
+      if (w1c.exists(index)) begin
+        regs[index] &= ~(data & w1c[index] & byte_mask);
+      end
     endfunction
 
     function void read(int index, output logic [31:0] value, output logic [31:0] known_bits);
@@ -504,6 +595,53 @@ package gsw_model_pkg;
 
     function bit secondary_reset();
       return (regs[CFG_BRIDGE_CTRL] & CTRL_SEC_RESET) != 0;
+    endfunction
+
+    // Error reporting controls
+    function bit serr_enable();
+      return (regs[CFG_COMMAND] & CMD_SERR) != 0;
+    endfunction
+
+    function bit bridge_serr_enable();
+      return (regs[CFG_BRIDGE_CTRL] & CTRL_SERR) != 0;
+    endfunction
+
+    function bit report_enable(int index);
+      return regs[CFG_DEV_CTRL][index];
+    endfunction
+
+    function bit acs_enable(int index);
+      return port != 0 && regs[CFG_ACS_CTRL][16 + index];
+    endfunction
+
+    function logic [1:0] dpc_trigger_enable();
+      return (port == 0) ? 2'b00 : regs[CFG_DPC_CTRL][17:16];
+    endfunction
+
+    function bit dpc_triggered();
+      return port != 0 && regs[CFG_DPC_STATUS][0];
+    endfunction
+
+    function bit dpc_completion_abort();
+      return regs[CFG_DPC_CTRL][18];
+    endfunction
+
+    // Configuration reset: the sticky AER and DPC status fields survive it
+    function void config_reset();
+      int          sticky[$];
+      logic [31:0] saved[$];
+      sticky = '{CFG_AER_UNC_STS, CFG_AER_UNC_MASK, CFG_AER_UNC_SEV, CFG_AER_COR_STS,
+                 CFG_AER_COR_MASK, CFG_AER_CTRL, CFG_AER_HDR_LOG, CFG_AER_HDR_LOG + 1,
+                 CFG_AER_HDR_LOG + 2, CFG_AER_HDR_LOG + 3, CFG_DPC_STATUS};
+      foreach (sticky[index]) begin
+        saved.push_back(regs.exists(sticky[index]) ? regs[sticky[index]] : 32'h0);
+      end
+      reset();
+      foreach (sticky[index]) begin
+        if (regs.exists(sticky[index])) begin
+          regs[sticky[index]] = saved[index];
+        end
+      end
     endfunction
 
     function bit window_hit(logic [63:0] address);
@@ -575,7 +713,17 @@ package gsw_model_pkg;
     int        cpl_drops[NUM_PORTS];
     int        down_drops[NUM_PORTS];
     int        ur_completions;
+    int        ca_completions;
     int        config_completions;
+
+    // Errors and containment
+    bit          contained[NUM_PORTS];
+    int          dpc_triggers[NUM_PORTS];
+    int          acs_drops[NUM_PORTS];
+    int          err_fwd_drops;
+    int          errors_logged;
+    gsw_ref_tlp  messages[$];
+    int          contain_requests[$];
 
     function new();
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -592,9 +740,170 @@ package gsw_model_pkg;
         posted_ur_drops[port] = 0;
         cpl_drops[port]       = 0;
         down_drops[port]      = 0;
+        contained[port]       = 1'b0;
+        dpc_triggers[port]    = 0;
+        acs_drops[port]       = 0;
       end
       ur_completions     = 0;
+      ca_completions     = 0;
       config_completions = 0;
+      err_fwd_drops      = 0;
+      errors_logged      = 0;
+      messages.delete();
+      contain_requests.delete();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Error logging, error messages and containment
+    // ------------------------------------------------------------------------
+    function gsw_ref_tlp error_message(logic [15:0] requester, logic [7:0] code);
+      return message(MSG_ROUTE_RC, code, requester, 8'h00);
+    endfunction
+
+    function void signal(int bridge, logic [7:0] code);
+      messages.push_back(error_message(bridge_id(bridge), code));
+    endfunction
+
+    // One error detected at a bridge, with the header of its TLP or none
+    function void log_error(int bridge, bit uncorrectable, int bit_num, bit advisory,
+                            dword_t header[$]);
+      gsw_bridge  target;
+      int         first;
+      bit         fatal;
+      bit         allowed;
+      target = bridges[bridge];
+      errors_logged++;
+
+      if (!uncorrectable) begin
+        target.regs[CFG_AER_COR_STS][bit_num] = 1'b1;
+        if (!target.regs[CFG_AER_COR_MASK][bit_num] && target.report_enable(0)) begin
+          signal(bridge, MSG_ERR_COR);
+        end
+        return;
+      end
+
+      // A masked error sets its status and goes no further, except that Surprise Down
+      // still contains the port
+      first = int'(target.regs[CFG_AER_CTRL][4:0]);
+      fatal = target.regs[CFG_AER_UNC_SEV][bit_num];
+      if (target.regs[CFG_AER_UNC_MASK][bit_num]) begin
+        target.regs[CFG_AER_UNC_STS][bit_num] = 1'b1;
+        if (bit_num == UNC_SURPRISE_DOWN) begin
+          check_trigger(bridge, 1'b1);
+        end
+        return;
+      end
+      if (!target.regs[CFG_AER_UNC_STS][first]) begin
+        target.regs[CFG_AER_CTRL][4:0] = 5'(bit_num);
+        for (int index = 0; index < 4 && header.size() != 0; index++) begin
+          target.regs[CFG_AER_HDR_LOG + index] = (index < header.size()) ? header[index] : 32'h0;
+        end
+      end
+      target.regs[CFG_AER_UNC_STS][bit_num] = 1'b1;
+
+      // A non-fatal error in the role of completer or intermediate receiver is advisory
+      if (advisory && !fatal) begin
+        target.regs[CFG_AER_COR_STS][COR_ADVISORY] = 1'b1;
+        if (!target.regs[CFG_AER_COR_MASK][COR_ADVISORY] && target.report_enable(0)) begin
+          signal(bridge, MSG_ERR_COR);
+        end
+        return;
+      end
+
+      allowed = target.serr_enable() || target.report_enable(fatal ? 2 : 1);
+      if (bit_num == UNC_UNSUPPORTED && !target.report_enable(3)) begin
+        allowed = 1'b0;
+      end
+      if (allowed) begin
+        signal(bridge, fatal ? MSG_ERR_FATAL : MSG_ERR_NONFATAL);
+      end
+      check_trigger(bridge, fatal || bit_num == UNC_SURPRISE_DOWN);
+    endfunction
+
+    function void check_trigger(int bridge, bit fatal);
+      logic [1:0] enable;
+      enable = bridges[bridge].dpc_trigger_enable();
+      if (bridge != UPSTREAM_PORT && !contained[bridge] &&
+          ((enable == 2'b01 && fatal) || enable == 2'b10)) begin
+        dpc_trigger(bridge, 2'b00, 16'h0000);
+      end
+    endfunction
+
+    function void dpc_trigger(int bridge, logic [1:0] reason, logic [15:0] source);
+      gsw_bridge target;
+      target = bridges[bridge];
+      target.regs[CFG_DPC_STATUS] = {source, 12'h0, target.regs[CFG_DPC_CTRL][19], reason, 1'b1};
+      contained[bridge] = 1'b1;
+      dpc_triggers[bridge]++;
+      contain_requests.push_back(bridge);
+      if (target.regs[CFG_DPC_CTRL][20] && target.report_enable(0)) begin
+        signal(bridge, MSG_ERR_COR);
+      end
+    endfunction
+
+    // Containment ends once software has cleared Trigger Status
+    function void check_release(int bridge);
+      if (bridge != UPSTREAM_PORT && contained[bridge] && !bridges[bridge].dpc_triggered()) begin
+        contained[bridge] = 1'b0;
+      end
+    endfunction
+
+    // An error message request merges into an identical one that has not left yet
+    function bit same_message(gsw_ref_tlp first, gsw_ref_tlp second);
+      return first.dws.size() == second.dws.size() && first.dws[0] == second.dws[0] &&
+             first.dws[1] == second.dws[1];
+    endfunction
+
+    // Register write from the management window
+    function void mgmt_write(int bridge, int index, logic [3:0] byte_enable, logic [31:0] data);
+      bridges[bridge].write(index, byte_enable, data);
+      check_release(bridge);
+    endfunction
+
+    // ERR_COR, ERR_NONFATAL or ERR_FATAL from below
+    function void receive_err_message(int src, gsw_ref_tlp tlp);
+      logic [1:0] enable;
+      logic [7:0] code;
+      code = tlp.msg_code();
+      if (src == UPSTREAM_PORT) begin
+        return;
+      end
+      enable = bridges[src].dpc_trigger_enable();
+      if (!contained[src] &&
+          ((enable == 2'b01 && code == MSG_ERR_FATAL) ||
+           (enable == 2'b10 && code != MSG_ERR_COR))) begin
+        dpc_trigger(src, (code == MSG_ERR_FATAL) ? 2'b10 : 2'b01, tlp.requester_id());
+        return;
+      end
+      if (bridges[src].bridge_serr_enable()) begin
+        messages.push_back(error_message(tlp.requester_id(), code));
+      end else begin
+        err_fwd_drops++;
+      end
+    endfunction
+
+    function bit is_err_message(gsw_ref_tlp tlp);
+      return tlp.is_msg() && (tlp.msg_code() == MSG_ERR_COR ||
+                              tlp.msg_code() == MSG_ERR_NONFATAL ||
+                              tlp.msg_code() == MSG_ERR_FATAL);
+    endfunction
+
+    // ACS checks on a request from below: source validation and translation blocking
+    function bit acs_violation(int src, gsw_ref_tlp tlp, output string reason);
+      reason = "";
+      if (src == UPSTREAM_PORT || tlp.is_cpl()) begin
+        return 1'b0;
+      end
+      if (bridges[src].acs_enable(0) && !bridges[src].bus_in_range(tlp.requester_id()[15:8])) begin
+        reason = "ACS source validation";
+        return 1'b1;
+      end
+      if (bridges[src].acs_enable(1) && tlp.dw0().at != 2'b00 &&
+          (tlp.is_mem() || tlp.is_atomic())) begin
+        reason = "ACS translation blocking";
+        return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     // Identities
@@ -625,7 +934,7 @@ package gsw_model_pkg;
 
     function void reset_bridges(int first, int last);
       for (int port = first; port <= last; port++) begin
-        bridges[port].reset();
+        bridges[port].config_reset();
       end
     endfunction
 
@@ -700,18 +1009,49 @@ package gsw_model_pkg;
         result.reason = "bus master disabled";
         return result;
       end
-      target = first_window(address, src);
+      target = first_window(address, NO_PORT);
+      if (target == src) begin
+        if (bridges[src].acs_enable(4) && bridges[UPSTREAM_PORT].bus_master()) begin
+          result.kind   = ROUTE_FORWARD;
+          result.dest   = UPSTREAM_PORT;
+          result.reason = "ACS upstream forwarding";
+        end else begin
+          result.reason = "own window";
+        end
+        return result;
+      end
       if (target != NO_PORT) begin
         result.kind = ROUTE_FORWARD;
         result.dest = target;
         return result;
       end
-      if (bridges[src].covers(address) || bridges[UPSTREAM_PORT].window_hit(address)) begin
-        result.reason = "own or upstream window";
+      if (bridges[UPSTREAM_PORT].window_hit(address)) begin
+        result.reason = "upstream window";
         return result;
       end
       result.kind = ROUTE_FORWARD;
       result.dest = UPSTREAM_PORT;
+      return result;
+    endfunction
+
+    // Completions: another bridge's range, else upward from below when outside the
+    // switch's own bus range, else unexpected
+    function route_t route_completion(int src, logic [7:0] bus);
+      route_t result;
+      int     target;
+      result.kind   = ROUTE_DISCARD;
+      result.dest   = NO_PORT;
+      result.bridge = src;
+      result.reason = "no destination";
+      target = first_bus_range(bus);
+      if (target != NO_PORT && target != src) begin
+        result.kind = ROUTE_FORWARD;
+        result.dest = target;
+      end else if (target == NO_PORT && src != UPSTREAM_PORT &&
+                   !bridges[UPSTREAM_PORT].bus_in_range(bus)) begin
+        result.kind = ROUTE_FORWARD;
+        result.dest = UPSTREAM_PORT;
+      end
       return result;
     endfunction
 
@@ -723,7 +1063,11 @@ package gsw_model_pkg;
       result.bridge = src;
       result.reason = "no destination";
       target = first_bus_range(bus);
-      if (target != NO_PORT) begin
+      if (target == src && src != UPSTREAM_PORT && bridges[src].acs_enable(4)) begin
+        result.kind   = ROUTE_FORWARD;
+        result.dest   = UPSTREAM_PORT;
+        result.reason = "ACS upstream forwarding";
+      end else if (target != NO_PORT) begin
         result.kind = ROUTE_FORWARD;
         result.dest = target;
       end else if (src != UPSTREAM_PORT) begin
@@ -789,7 +1133,7 @@ package gsw_model_pkg;
       logic [7:0] code;
       code = tlp.msg_code();
       return (code >= 8'h20 && code <= 8'h27) || code == 8'h30 || code == 8'h31 ||
-             code == 8'h33;
+             code == 8'h33 || code == 8'h1B;
     endfunction
 
     function route_t route_message(int src, gsw_ref_tlp tlp);
@@ -835,11 +1179,31 @@ package gsw_model_pkg;
         result.bridge = src;
         result.reason = "I/O or AtomicOp";
       end else if (tlp.is_cpl()) begin
-        result = route_id(src, tlp.target_bus());
+        result = route_completion(src, tlp.target_bus());
       end else if (tlp.is_msg()) begin
         result = route_message(src, tlp);
       end else begin
         result = route_memory(src, tlp.address());
+      end
+
+      // ACS redirect of peer-to-peer traffic to the upstream port
+      if (result.kind == ROUTE_FORWARD && src != UPSTREAM_PORT && result.dest != UPSTREAM_PORT &&
+          result.dest != src &&
+          ((!tlp.is_cpl() && bridges[src].acs_enable(2)) ||
+           (tlp.is_cpl() && !tlp.ro() && bridges[src].acs_enable(3)))) begin
+        result.dest   = UPSTREAM_PORT;
+        result.reason = "ACS redirect";
+        if (tlp.is_mem() && !bridges[UPSTREAM_PORT].bus_master()) begin
+          result.kind   = ROUTE_UR;
+          result.dest   = NO_PORT;
+          result.reason = "ACS redirect without upstream bus master enable";
+        end
+      end
+
+      // A poisoned configuration write is not performed
+      if (result.kind == ROUTE_CONFIG && tlp.has_data() && tlp.dw0().ep) begin
+        result.kind   = ROUTE_UR;
+        result.reason = "poisoned configuration write";
       end
 
       // Hairpin is never allowed
@@ -884,6 +1248,28 @@ package gsw_model_pkg;
       cpl.dws[0][23]    = request.dws[0][23];
       cpl.dws[0][19]    = request.dws[0][19];
       cpl.dws[0][12]    = request.dws[0][12];
+      return cpl;
+    endfunction
+
+    // Completion of a request flushed from, or routed to, a port that is down or contained
+    function gsw_ref_tlp flush_completion(int src, gsw_ref_tlp request, int dest);
+      gsw_ref_tlp cpl;
+      cpl = ur_completion(src, request);
+      if (dest != NO_PORT && contained[dest] && bridges[dest].dpc_completion_abort()) begin
+        cpl.dws[1][15:13] = CPL_CA;
+        ur_completions--;
+        ca_completions++;
+      end
+      return cpl;
+    endfunction
+
+    // Completer Abort for a request that failed an ACS check
+    function gsw_ref_tlp abort_completion(int src, gsw_ref_tlp request);
+      gsw_ref_tlp cpl;
+      cpl = ur_completion(src, request);
+      ur_completions--;
+      ca_completions++;
+      cpl.dws[1][15:13] = CPL_CA;
       return cpl;
     endfunction
 
@@ -954,6 +1340,7 @@ package gsw_model_pkg;
         if (bridge != UPSTREAM_PORT && bridges[bridge].secondary_reset()) begin
           port_active[bridge] = 1'b0;
         end
+        check_release(bridge);
         cpl = completion(completer, CPL_SC, request.requester_id(), request.tag(), 4, 7'h0,
                          payload, request.tc(), request.ro(), request.ido());
       end else begin
@@ -983,6 +1370,7 @@ package gsw_model_pkg;
   class gsw_scoreboard;
     gsw_ref_tlp pending[NUM_PORTS][$];
     int     delivered[NUM_PORTS];
+    int     epoch[NUM_PORTS];
     int     errors;
     int     max_reports;
     int     reports;
@@ -999,6 +1387,7 @@ package gsw_model_pkg;
       for (int port = 0; port < NUM_PORTS; port++) begin
         pending[port].delete();
         delivered[port] = 0;
+        epoch[port]     = 0;
       end
       errors      = 0;
       reports     = 0;
@@ -1038,10 +1427,13 @@ package gsw_model_pkg;
       return count;
     endfunction
 
-    // Make everything still owed at a port optional
+    // Make everything still owed at a port optional, and never owed once the link returns
     function void release_port(int port);
       for (int i = 0; i < pending[port].size(); i++) begin
         pending[port][i].optional = 1'b1;
+        if (pending[port][i].flushed_epoch < 0) begin
+          pending[port][i].flushed_epoch = epoch[port];
+        end
       end
     endfunction
 
@@ -1097,6 +1489,10 @@ package gsw_model_pkg;
         return;
       end
       match = pending[port][found];
+      if (match.flushed_epoch >= 0 && match.flushed_epoch != epoch[port]) begin
+        error($sformatf("port %0d: %s (serial %0d) was flushed at a link-down and delivered after the link returned",
+                        port, match.sprint(), match.serial));
+      end
 
       // Ordering against earlier posted requests of the same source and VCs
       if (check_order && match.src != SRC_INTERNAL) begin
@@ -1200,12 +1596,15 @@ package gsw_model_pkg;
     endfunction
   endclass
 
+  `include "gsw_model_irq.svh"
+
   // ==========================================================================
   // Environment: link checkers, model, scoreboard and figures
   // ==========================================================================
   class gsw_env;
     gsw_ref_model  model;
     gsw_scoreboard sb;
+    gsw_irq_model  irq;
     gsw_tlp_parser rx_parser[NUM_PORTS];
     gsw_tlp_parser tx_parser[NUM_PORTS];
     seq_num_t      rx_next[NUM_PORTS];
@@ -1234,6 +1633,19 @@ package gsw_model_pkg;
     bit            link_disable_seen[NUM_PORTS];
     bit            partner_sent_init2[NUM_PORTS];
 
+    // Containment: requests routed to a contained port stay ambiguous for a while,
+    // because the switch triggers a few cycles after the model
+    localparam int CONTAIN_SETTLE = 100;
+    longint        contained_cycle[NUM_PORTS];
+    bit            disable_since_up[NUM_PORTS];
+    bit            loose;
+
+    // Port states when the TLP now being received started; a TLP may be routed by them
+    bit            active_at_start[NUM_PORTS][NUM_PORTS];
+
+    // Headers of TLPs that a partner sends beyond the switch's advertisement
+    dword_t        overflow_headers[NUM_PORTS][$];
+
     // Accepted and delivered TLPs for the tests
     gsw_ref_tlp        ingress_log[NUM_PORTS][$];
     gsw_ref_tlp        egress_log[NUM_PORTS][$];
@@ -1254,6 +1666,7 @@ package gsw_model_pkg;
     function new();
       model = new();
       sb    = new();
+      irq   = new(model, sb);
       for (int port = 0; port < NUM_PORTS; port++) begin
         rx_parser[port] = new();
         tx_parser[port] = new();
@@ -1266,13 +1679,18 @@ package gsw_model_pkg;
     function void reset();
       model.reset();
       sb.reset();
+      irq.reset();
       serial  = 0;
       errors  = 0;
       reports = 0;
+      loose   = 1'b0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         ingress_log[port].delete();
         egress_log[port].delete();
+        overflow_headers[port].delete();
         link_down(port);
+        disable_since_up[port] = 1'b0;
+        contained_cycle[port]  = 0;
       end
       clear_figures();
     endfunction
@@ -1306,19 +1724,79 @@ package gsw_model_pkg;
     // Everything owed at a port that went down may have been sent or flushed, and a
     // flushed request may come back to its source as an Unsupported Request.
     function void port_went_down(int port);
+      flush_port(port);
+      if (model.port_active[port]) irq.dl_changed(port, 1'b0);
+      model.port_active[port] = 1'b0;
+      if (port == UPSTREAM_PORT) begin
+        model.reset_bridges(0, NUM_PORTS - 1);
+      end
+    endfunction
+
+    function void flush_port(int port);
       gsw_ref_tlp cpl;
       for (int i = 0; i < sb.pending[port].size(); i++) begin
         gsw_ref_tlp owed;
         owed = sb.pending[port][i];
         if (!owed.optional && owed.src != SRC_INTERNAL && !owed.is_posted() && !owed.is_cpl()) begin
-          cpl = model.ur_completion(owed.src, owed);
+          cpl = model.flush_completion(owed.src, owed, port);
           expect_switch_tlp(owed.src, cpl, 1'b1);
         end
       end
       sb.release_port(port);
+    endfunction
+
+    // DPC has triggered on a port, so its queues are flushed and its link held down
+    function void contain_port(int port);
+      if (verbose) $display("[MODEL] port %0d contained", port);
+      contained_cycle[port] = cycle;
+      flush_port(port);
+      if (model.port_active[port]) irq.dl_changed(port, 1'b0);
       model.port_active[port] = 1'b0;
-      if (port == UPSTREAM_PORT) begin
-        model.reset_bridges(0, NUM_PORTS - 1);
+    endfunction
+
+    function bit contain_settled(int port);
+      return model.contained[port] && cycle - contained_cycle[port] > CONTAIN_SETTLE;
+    endfunction
+
+    // Messages and containments raised by the last model step
+    function void take_model_events();
+      while (model.contain_requests.size() != 0) begin
+        contain_port(model.contain_requests.pop_front());
+      end
+      while (model.messages.size() != 0) begin
+        gsw_ref_tlp message;
+        bit         merged;
+        message = model.messages.pop_front();
+        merged  = 1'b0;
+        for (int index = 0; index < sb.pending[UPSTREAM_PORT].size(); index++) begin
+          if (sb.pending[UPSTREAM_PORT][index].src == SRC_INTERNAL &&
+              model.same_message(sb.pending[UPSTREAM_PORT][index], message)) begin
+            merged = 1'b1;
+          end
+        end
+        if (verbose) $display("[MODEL] error message %s%s", message.sprint(), merged ? " (may merge)" : "");
+        expect_switch_tlp(UPSTREAM_PORT, message, merged);
+      end
+    endfunction
+
+    function void log_tlp_error(int port, int bit_num, bit advisory, gsw_ref_tlp tlp);
+      dword_t header[$];
+      for (int index = 0; index < tlp.hdr_dws() && index < tlp.dws.size(); index++) begin
+        header.push_back(tlp.dws[index]);
+      end
+      model.log_error(port, 1'b1, bit_num, advisory, header);
+      take_model_events();
+    endfunction
+
+    function void log_link_error(int port, bit uncorrectable, int bit_num);
+      dword_t none[$];
+      model.log_error(port, uncorrectable, bit_num, 1'b0, none);
+      take_model_events();
+    endfunction
+
+    function void note_link_disable(int port, bit disable_now);
+      if (disable_now) begin
+        disable_since_up[port] = 1'b1;
       end
     endfunction
 
@@ -1354,17 +1832,38 @@ package gsw_model_pkg;
       tlp.src        = src;
       tlp.serial     = serial++;
       tlp.ingress_vc = model.bridges[src].tc_vc(tlp.tc());
+      loose          = model.contained[src];
+
+      if (overflow_headers[src].size() != 0 && tlp.dws[0] == overflow_headers[src][0] &&
+          tlp.dws[1] == overflow_headers[src][1]) begin
+        if (verbose) $display("[MODEL] port %0d receiver overflow: %s", src, tlp.sprint());
+        overflow_headers[src].delete();
+        log_tlp_error(src, UNC_RX_OVERFLOW, 1'b0, tlp);
+        return;
+      end
 
       if (model.is_malformed(src, tlp, reason)) begin
         model.malformed[src]++;
         if (verbose) $display("[MODEL] port %0d malformed (%s): %s", src, reason, tlp.sprint());
+        log_tlp_error(src, UNC_MALFORMED, 1'b0, tlp);
+        return;
+      end
+
+      if (model.acs_violation(src, tlp, reason)) begin
+        if (verbose) $display("[MODEL] port %0d %s: %s", src, reason, tlp.sprint());
+        log_tlp_error(src, UNC_ACS_VIOLATION, !tlp.is_posted(), tlp);
+        if (tlp.is_posted()) begin
+          model.acs_drops[src]++;
+        end else begin
+          expect_switch_tlp(src, model.abort_completion(src, tlp), 1'b0);
+        end
         return;
       end
 
       route = model.route(src, tlp);
       if (verbose) begin
-        $display("[MODEL] port %0d %s -> %s dest %0d %s", src, tlp.sprint(), route.kind.name(),
-                 route.dest, route.reason);
+        $display("[MODEL] @%0d port %0d %s -> %s dest %0d %s", cycle, src, tlp.sprint(),
+                 route.kind.name(), route.dest, route.reason);
       end
 
       unique case (route.kind)
@@ -1374,12 +1873,22 @@ package gsw_model_pkg;
             expected.dws[0][28:24] = TYPE_CFG0;
           end
           expected.egress_vc = model.egress_vc(route.dest, tlp.tc());
-          if (!model.port_active[route.dest]) begin
+          if (tlp.dw0().ep) begin
+            log_tlp_error(src, UNC_POISONED, 1'b1, tlp);
+          end
+          if (contain_settled(route.dest)) begin
+            model.down_drops[route.dest]++;
+            if (!tlp.is_posted() && !tlp.is_cpl()) begin
+              expect_switch_tlp(src, model.flush_completion(src, tlp, route.dest), 1'b0);
+            end
+            return;
+          end
+          if (!model.port_active[route.dest] || !active_at_start[src][route.dest]) begin
             expected.optional = 1'b1;
             expected.note     = "egress not active";
             model.down_drops[route.dest]++;
             if (!tlp.is_posted() && !tlp.is_cpl()) begin
-              expect_switch_tlp(src, model.ur_completion(src, tlp), 1'b1);
+              expect_switch_tlp(src, model.flush_completion(src, tlp, route.dest), 1'b1);
             end
           end
           owe(route.dest, expected);
@@ -1388,6 +1897,7 @@ package gsw_model_pkg;
           expect_switch_tlp(src, model.config_access(route.bridge, tlp), 1'b0);
         end
         ROUTE_UR: begin
+          log_tlp_error(src, UNC_UNSUPPORTED, !tlp.is_posted(), tlp);
           if (tlp.is_posted()) begin
             if (!tlp.is_msg()) begin
               model.posted_ur_drops[src]++;
@@ -1396,7 +1906,16 @@ package gsw_model_pkg;
             expect_switch_tlp(src, model.ur_completion(src, tlp), 1'b0);
           end
         end
+        ROUTE_INTERNAL: begin
+          if (model.is_err_message(tlp)) begin
+            model.receive_err_message(src, tlp);
+            take_model_events();
+          end else if (tlp.is_msg()) begin
+            irq.message_in(src, tlp);
+          end
+        end
         ROUTE_BROADCAST: begin
+          irq.broadcast_in(tlp);
           if (!tlp.has_data()) begin
             for (int port = 1; port < NUM_PORTS; port++) begin
               if (model.port_active[port]) begin
@@ -1412,9 +1931,13 @@ package gsw_model_pkg;
         end
         ROUTE_DISCARD: begin
           model.cpl_drops[src]++;
+          if (tlp.is_cpl()) begin
+            log_tlp_error(src, UNC_UNEXPECTED_CPL, 1'b1, tlp);
+          end
         end
         ROUTE_MALFORMED: begin
           model.malformed[src]++;
+          log_tlp_error(src, UNC_MALFORMED, 1'b0, tlp);
         end
         default: begin
         end
@@ -1423,6 +1946,9 @@ package gsw_model_pkg;
 
     // Everything predicted for the TLP being handled is also listed on it
     function void owe(int port, gsw_ref_tlp expected);
+      if (loose) begin
+        expected.optional = 1'b1;
+      end
       sb.add(port, expected);
       if (current != null) begin
         current.outputs.push_back(expected);
@@ -1447,10 +1973,17 @@ package gsw_model_pkg;
       gsw_ref_tlp tlp;
       if (!link_up) begin
         if (link_was_up[port]) begin
+          if (port != UPSTREAM_PORT && !disable_since_up[port]) begin
+            log_link_error(port, 1'b1, UNC_SURPRISE_DOWN);
+          end
           port_went_down(port);
           link_down(port);
         end
         return;
+      end
+      if (!link_was_up[port]) begin
+        disable_since_up[port] = 1'b0;
+        sb.epoch[port]++;
       end
       link_was_up[port] = 1'b1;
       if (!beat.valid) begin
@@ -1459,6 +1992,9 @@ package gsw_model_pkg;
       if (beat.tlp_start) begin
         partner_sent_init2[port] = 1'b1;
         note_link_state(port);
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          active_at_start[port][dest] = model.port_active[dest];
+        end
       end
 
       // Partner credit advertisements
@@ -1468,9 +2004,15 @@ package gsw_model_pkg;
         end
       end
 
+      if (beat.tlp_end && !beat.tlp_start && !rx_parser[port].busy) begin
+        log_link_error(port, 1'b0, COR_RECEIVER);
+      end
       rx_parser[port].take(beat);
       if (rx_parser[port].started && measuring && first_rx_cycle[port] < 0) begin
         first_rx_cycle[port] = cycle;
+      end
+      if (rx_parser[port].done && !rx_parser[port].good) begin
+        log_link_error(port, 1'b0, COR_BAD_TLP);
       end
       if (!rx_parser[port].done || !rx_parser[port].good || rx_parser[port].nullified) begin
         return;
@@ -1491,6 +2033,7 @@ package gsw_model_pkg;
       ingress_log[port].push_back(tlp);
       predict(port, tlp);
       current = null;
+      loose   = 1'b0;
     endfunction
 
     function void partner_dllp(int port, dword_t body, dword_t crc_word);
@@ -1498,6 +2041,7 @@ package gsw_model_pkg;
       int    vc;
       int    cls;
       if (crc_word[15:0] != dllp_crc(body)) begin
+        log_link_error(port, 1'b0, COR_BAD_DLLP);
         return;
       end
       dllp = dllp_decode(body);
@@ -1515,7 +2059,12 @@ package gsw_model_pkg;
         note_link_state(port);
       end
       if (dllp.kind == DLLP_KIND_UPDATEFC) begin
-        if (fc_init[port][vc][cls]) begin
+        // A limit that moves back or more than half the field ahead is ignored whole
+        if (fc_init[port][vc][cls] &&
+            (hdr_infinite[port][vc][cls] ||
+             8'(dllp.hdr_fc - hdr_limit[port][vc][cls]) <= 8'd128) &&
+            (data_infinite[port][vc][cls] ||
+             12'(dllp.data_fc - data_limit[port][vc][cls]) <= 12'd2048)) begin
           if (!hdr_infinite[port][vc][cls]) hdr_limit[port][vc][cls] = dllp.hdr_fc;
           if (!data_infinite[port][vc][cls]) data_limit[port][vc][cls] = dllp.data_fc;
         end
@@ -1532,6 +2081,8 @@ package gsw_model_pkg;
 
     function void note_link_state(int port);
       if (switch_sent_init2[port] && partner_sent_init2[port]) begin
+        if (!model.port_active[port]) irq.dl_changed(port, 1'b1);
+        if (verbose && !model.port_active[port]) $display("[MODEL] @%0d port %0d active", cycle, port);
         model.port_active[port] = 1'b1;
       end
     endfunction

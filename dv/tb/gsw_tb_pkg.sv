@@ -200,6 +200,7 @@ package gsw_tb_pkg;
     longint      last_cycle;
     bit          tx_nullify;
     bit          tx_bad_lcrc;
+    bit          tx_ignore_credits;
 
     static int   next_id;
 

@@ -54,6 +54,7 @@ module tb_top;
   logic [NUM_DS_PORTS-1:0][1:0]   slot_power_ind;
   bit                             slot_auto_power = 1'b1;
   int unsigned                    slot_power_delay = 8;
+  bit [NUM_DS_PORTS-1:0]          slot_manual_power = '0;
 
   logic                  awvalid;
   logic                  awready;
@@ -154,11 +155,12 @@ module tb_top;
     );
   end
 
-  // Slot power: power good follows power enable after a delay
+  // Slot power: power good follows power enable after a delay, except on
+  // slots that a test drives itself
   for (genvar slot = 0; slot < NUM_DS_PORTS; slot++) begin : g_slot
     int unsigned power_timer;
     always @(posedge clk) begin
-      if (slot_auto_power) begin
+      if (slot_auto_power && !slot_manual_power[slot]) begin
         if (slot_power_en[slot] !== 1'b1) begin
           power_timer = 0;
           slot_power_good[slot] <= 1'b0;

@@ -866,37 +866,90 @@ task automatic test_throughput();
   model_close(60000);
 endtask
 
+// The same permutation with 64-byte writes, where the issue rate of one queue
+// shows. It has no target and fails only on a checker error.
+task automatic test_throughput_64b();
+  real worst;
+  int  worst_port;
+  bring_up();
+  keep_received(1'b0);
+  partners[0].keep_rx   = 1'b0;
+  model_env.keep_egress = 1'b0;
+  for (int unsigned step = 0; step < 24000; step++) begin
+    if (step == 4000) begin
+      model_env.clear_figures();
+      model_env.measuring = 1'b1;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (partners[port].tx_q.size() < 4) begin
+        partners[port].send(make_write(port, (port + 1) % NUM_PORTS, 16));
+      end
+    end
+    @(posedge clk);
+  end
+  model_env.measuring = 1'b0;
+
+  worst = worst_utilisation(worst_port);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    $display("NOTE  port %0d: %0d TLP beats of %0d offered, %0d TLPs", port,
+             model_env.tlp_beats[port], model_env.offered_beats[port], model_env.tlps_sent[port]);
+  end
+  $display("FIGURE: throughput with 64-byte writes %.2f%% of offered beats carry TLP bytes (worst port %0d)",
+           worst * 100.0, worst_port);
+  model_close(60000);
+endtask
+
 task automatic test_latency();
+  int     payload_dws[4] = '{1, 16, 64, 128};
+  int     sources[6]     = '{0, 0, 0, 3, 6, 2};
+  int     targets[6]     = '{1, 4, 7, 0, 0, 5};
   longint worst;
-  int     sources[6] = '{0, 0, 0, 3, 6, 2};
-  int     targets[6] = '{1, 4, 7, 0, 0, 5};
   bring_up();
   keep_received(1'b0);
   worst = 0;
-  foreach (sources[index]) begin
-    longint latency;
-    int     source;
-    int     target;
-    source = sources[index];
-    target = targets[index];
-    wait_partners_idle('1, 4000, idle_reached);
-    wait_cycles(400);
-    model_env.clear_figures();
-    model_env.measuring = 1'b1;
-    partners[source].send(make_write(source, target, 16));
-    wait_delivered(target, model_env.sb.delivered[target] + 1, 2000);
-    model_env.measuring = 1'b0;
-    latency = model_env.first_tx_cycle[target] - model_env.first_rx_cycle[source];
-    if (model_env.first_tx_cycle[target] < 0 || model_env.first_rx_cycle[source] < 0) begin
-      tb_error($sformatf("no TLP seen from port %0d to port %0d", source, target));
-      latency = 1_000_000;
+  foreach (payload_dws[size]) begin
+    longint size_worst;
+    size_worst = 0;
+    foreach (sources[pair]) begin
+      for (int phase = 0; phase < 3; phase++) begin
+        longint latency;
+        int     source;
+        int     target;
+        source = sources[pair];
+        target = targets[pair];
+        wait_partners_idle('1, 4000, idle_reached);
+        wait_cycles(400);
+
+        // Start phase
+        // Send a set number of cycles after a beat slot of the source link,
+        // so that each pass meets the pacing of both links at another point.
+        do @(posedge clk); while (phy_tx_ready[source] !== 1'b1);
+        wait_cycles(phase);
+
+        model_env.clear_figures();
+        model_env.measuring = 1'b1;
+        partners[source].send(make_write(source, target, payload_dws[size]));
+        wait_delivered(target, model_env.sb.delivered[target] + 1, 2000);
+        model_env.measuring = 1'b0;
+        latency = model_env.first_tx_cycle[target] - model_env.first_rx_cycle[source];
+        if (model_env.first_tx_cycle[target] < 0 || model_env.first_rx_cycle[source] < 0) begin
+          tb_error($sformatf("no TLP seen from port %0d to port %0d", source, target));
+          latency = 1_000_000;
+        end
+        $display("NOTE  %0d bytes, port %0d to port %0d, phase %0d: first egress beat %0d cycles after the first ingress beat",
+                 payload_dws[size] * 4, source, target, phase, latency);
+        if (latency > size_worst) size_worst = latency;
+      end
     end
-    $display("NOTE  port %0d to port %0d: first egress beat %0d cycles after the first ingress beat",
-             source, target, latency);
-    if (latency > worst) worst = latency;
+    $display("FIGURE: zero-load latency %0d cycles worst case with %0d-byte payloads (target 48)",
+             size_worst, payload_dws[size] * 4);
+    if (size_worst > 48) begin
+      tb_error($sformatf("zero-load latency %0d cycles with %0d-byte payloads, target 48",
+                         size_worst, payload_dws[size] * 4));
+    end
+    if (size_worst > worst) worst = size_worst;
   end
   $display("FIGURE: zero-load latency %0d cycles worst case (target 48)", worst);
-  if (worst > 48) tb_error($sformatf("zero-load latency %0d cycles, target 48", worst));
   model_close();
 endtask
 
@@ -1222,34 +1275,77 @@ task automatic test_random_mix();
   model_close(200000);
 endtask
 
+`include "gsw_tests_irq.svh"
+
+`include "gsw_tests_err.svh"
+
+`include "gsw_tests_mut.svh"
+
 // ============================================================================
 // Dispatch
 // ============================================================================
+// Under Verilator a forked test becomes a coroutine of its own, which keeps
+// the generated code small. The simulator calls each test in place, so that
+// the random streams of every test stay as they were.
+`ifdef VERILATOR
+  `define GSW_TEST(call) fork call; join
+`else
+  `define GSW_TEST(call) call;
+`endif
+
 task automatic gsw_run_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "enum_config":        test_enum_config();
-    "mem_write":          test_mem_write();
-    "mem_read":           test_mem_read();
-    "unsupported":        test_unsupported();
-    "malformed":          test_malformed();
-    "credit_example":     test_credit_example();
-    "credit_backpressure": test_credit_backpressure();
-    "lcrc_replay":        test_lcrc_replay();
-    "reset_traffic":      test_reset_traffic();
-    "axi_access":         test_axi_access();
-    "throughput":         test_throughput();
-    "latency":            test_latency();
-    "lcrc_throughput":    test_lcrc_throughput();
-    "hdr_partition":      test_hdr_partition();
-    "upstream_linkdown":  test_upstream_linkdown();
-    "vc1_cpl512":         test_vc1_cpl512();
-    "ido_order":          test_ido_order();
-    "small_write_flood":  test_small_write_flood();
-    "replay_window":      test_replay_window();
-    "vc1_enable_load":    test_vc1_enable_load();
-    "random_mix":         test_random_mix();
-    "random_mix_2":       test_random_mix();
+    "enum_config":        `GSW_TEST(test_enum_config())
+    "mem_write":          `GSW_TEST(test_mem_write())
+    "mem_read":           `GSW_TEST(test_mem_read())
+    "unsupported":        `GSW_TEST(test_unsupported())
+    "malformed":          `GSW_TEST(test_malformed())
+    "credit_example":     `GSW_TEST(test_credit_example())
+    "credit_backpressure": `GSW_TEST(test_credit_backpressure())
+    "lcrc_replay":        `GSW_TEST(test_lcrc_replay())
+    "reset_traffic":      `GSW_TEST(test_reset_traffic())
+    "axi_access":         `GSW_TEST(test_axi_access())
+    "throughput":         `GSW_TEST(test_throughput())
+    "throughput_64b":     `GSW_TEST(test_throughput_64b())
+    "latency":            `GSW_TEST(test_latency())
+    "lcrc_throughput":    `GSW_TEST(test_lcrc_throughput())
+    "hdr_partition":      `GSW_TEST(test_hdr_partition())
+    "upstream_linkdown":  `GSW_TEST(test_upstream_linkdown())
+    "vc1_cpl512":         `GSW_TEST(test_vc1_cpl512())
+    "ido_order":          `GSW_TEST(test_ido_order())
+    "small_write_flood":  `GSW_TEST(test_small_write_flood())
+    "replay_window":      `GSW_TEST(test_replay_window())
+    "vc1_enable_load":    `GSW_TEST(test_vc1_enable_load())
+    "random_mix":         `GSW_TEST(test_random_mix())
+    "random_mix_2":       `GSW_TEST(test_random_mix())
+    "aer_classes":        `GSW_TEST(test_aer_classes())
+    "aer_back_to_back":   `GSW_TEST(test_aer_back_to_back())
+    "err_messages":       `GSW_TEST(test_err_messages())
+    "dpc_contain":        `GSW_TEST(test_dpc_contain())
+    "acs_checks":         `GSW_TEST(test_acs_checks())
+    "ecrc_digest":        `GSW_TEST(test_ecrc_digest())
+    "rx_overflow":        `GSW_TEST(test_rx_overflow())
+    "linkdown_congestion": `GSW_TEST(test_linkdown_congestion())
+    "egress_linkdown_cut": `GSW_TEST(test_egress_linkdown_cut())
+    "lcrc_cut_through":   `GSW_TEST(test_lcrc_cut_through())
+    "ingress_linkdown_cut": `GSW_TEST(test_ingress_linkdown_cut())
+    "upstream_linkdown_flight": `GSW_TEST(test_upstream_linkdown_flight())
+    "random_mix_err":     `GSW_TEST(test_random_mix_err())
+    "hp_slot_events":     `GSW_TEST(test_hp_slot_events())
+    "hp_power":           `GSW_TEST(test_hp_power())
+    "hp_surprise_removal": `GSW_TEST(test_hp_surprise_removal())
+    "msi_mask":           `GSW_TEST(test_msi_mask())
+    "intx_swizzle":       `GSW_TEST(test_intx_swizzle())
+    "pme_turn_off":       `GSW_TEST(test_pme_turn_off())
+    "bcast_barrier":      `GSW_TEST(test_bcast_barrier())
+    "random_mix_irq":     `GSW_TEST(test_random_mix_irq())
+    "vc_negotiation":     `GSW_TEST(test_vc_negotiation())
+    "vc_tc_map":          `GSW_TEST(test_vc_tc_map())
+    "fc_init_sets":       `GSW_TEST(test_fc_init_sets())
+    "acs_ctl_writes":     `GSW_TEST(test_acs_ctl_writes())
+    "aer_axi_writes":     `GSW_TEST(test_aer_axi_writes())
+    "fc_init1_mismatch":  `GSW_TEST(test_fc_init1_mismatch())
     default:              found = 1'b0;
   endcase
 endtask

@@ -1,0 +1,1019 @@
+// ============================================================================
+// gsw_tests_irq.svh : hot-plug, interrupt and message tests
+// ============================================================================
+
+// ============================================================================
+// Registers and codes
+// ============================================================================
+localparam int        CFG_SLOT_CTL    = 'h58;
+localparam int        CFG_MSI_CTL     = 'h80;
+localparam int        CFG_MSI_ADDR    = 'h84;
+localparam int        CFG_MSI_ADDR_HI = 'h88;
+localparam int        CFG_MSI_DATA    = 'h8C;
+localparam int        CFG_MSI_MASK    = 'h90;
+localparam int        CFG_MSI_PENDING = 'h94;
+localparam int        CFG_DPC_CONTROL = 'h1A4;
+localparam int        CFG_DPC_STATUS  = 'h1A8;
+
+localparam bit [15:0] SLOT_EN_BUTTON   = 16'h0001;
+localparam bit [15:0] SLOT_EN_FAULT    = 16'h0002;
+localparam bit [15:0] SLOT_EN_PRESENCE = 16'h0008;
+localparam bit [15:0] SLOT_EN_COMMAND  = 16'h0010;
+localparam bit [15:0] SLOT_EN_HOTPLUG  = 16'h0020;
+localparam bit [15:0] SLOT_EN_DLL      = 16'h1000;
+localparam bit [15:0] SLOT_PCC_OFF     = 16'h0400;
+localparam bit [15:0] SLOT_IND_OFF     = 16'h03C0;
+localparam bit [15:0] SLOT_EN_EVENTS   = SLOT_EN_BUTTON | SLOT_EN_FAULT | SLOT_EN_PRESENCE |
+                                         SLOT_EN_HOTPLUG | SLOT_EN_DLL;
+
+localparam bit [15:0] STS_BUTTON   = 16'h0001;
+localparam bit [15:0] STS_FAULT    = 16'h0002;
+localparam bit [15:0] STS_PRESENCE = 16'h0008;
+localparam bit [15:0] STS_COMMAND  = 16'h0010;
+localparam bit [15:0] STS_DLL      = 16'h0100;
+localparam bit [15:0] STS_ALL      = 16'h011B;
+
+localparam bit [31:0] CMD_DEFAULT     = 32'h0000_0006;
+localparam bit [31:0] CMD_NO_MASTER   = 32'h0000_0002;
+localparam bit [31:0] CMD_INTX_OFF    = 32'h0000_0406;
+
+localparam bit [7:0]  CODE_ASSERT_INTA   = 8'h20;
+localparam bit [7:0]  CODE_DEASSERT_INTA = 8'h24;
+localparam bit [7:0]  CODE_PME_TURN_OFF  = 8'h19;
+localparam bit [7:0]  CODE_PME_TO_ACK    = 8'h1B;
+localparam bit [7:0]  CODE_VENDOR_1      = 8'h7F;
+
+localparam logic [15:0] AXI_INT_MSG_BCAST  = 16'h0030;
+localparam logic [15:0] AXI_INT_MSG_INTX   = 16'h0034;
+localparam logic [15:0] AXI_INT_MSG_OTHER  = 16'h003C;
+localparam logic [15:0] AXI_INT_MSG_DROP   = 16'h0044;
+localparam logic [15:0] AXI_INT_BCAST_DROP = 16'h0048;
+
+localparam bit [63:0] MSI_BASE      = 64'h0000_0000_FEE0_0000;
+localparam bit [63:0] MSI_BASE_HIGH = 64'h0000_0040_0000_0000;
+
+// Cycles for a slot input or a message to take effect and its result to leave on port 0
+localparam int unsigned EVENT_GAP = 400;
+
+// ============================================================================
+// PME_Turn_Off responder
+// ============================================================================
+// Each partner answers every PME_Turn_Off it receives with PME_TO_Ack after
+// its own delay, unless told not to answer.
+class gsw_pme_responder extends gsw_tlp_observer;
+  int     turn_offs[NUM_PORTS];
+  int     answers;
+  bit     answer[NUM_PORTS];
+  int     delay[NUM_PORTS];
+  longint due[NUM_PORTS][$];
+
+  function new();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      answer[port] = 1'b1;
+      delay[port]  = 40;
+    end
+  endfunction
+
+  virtual function void tlp_received(int port, gsw_tlp tlp);
+    if (port == 0 || !tlp.is_msg() || tlp.msg_code() != CODE_PME_TURN_OFF) return;
+    turn_offs[port]++;
+    if (answer[port]) due[port].push_back(longint'(cycle) + longint'(delay[port]));
+  endfunction
+
+  virtual function void link_changed(int port, bit up);
+    if (!up) due[port].delete();
+  endfunction
+endclass
+
+gsw_pme_responder pme_responder;
+
+always @(posedge clk) begin
+  if (pme_responder != null) begin
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      if (pme_responder.due[port].size() != 0 &&
+          pme_responder.due[port][0] <= longint'(cycle)) begin
+        void'(pme_responder.due[port].pop_front());
+        if (partners[port].active()) begin
+          partners[port].send(tlp_message(CODE_PME_TO_ACK, ROUTE_GATHER, source_rid(port)));
+          pme_responder.answers++;
+        end
+      end
+    end
+  end
+end
+
+task automatic pme_responder_start();
+  if (pme_responder == null) begin
+    pme_responder = new();
+    add_observer(pme_responder);
+  end
+endtask
+
+// ============================================================================
+// Slot inputs seen by the model
+// ============================================================================
+always @(negedge clk) begin
+  if (model_env != null && rst_n === 1'b1) begin
+    for (int slot = 0; slot < NUM_DS_PORTS; slot++) begin
+      model_env.irq.sample(slot + 1, slot_presence[slot], slot_attn_button[slot],
+                           slot_power_fault[slot], slot_power_good[slot]);
+    end
+    model_env.irq.poll();
+  end
+end
+
+// ============================================================================
+// Slot drivers
+// ============================================================================
+task automatic press_button(input int port);
+  @(posedge clk);
+  slot_attn_button[port - 1] <= 1'b1;
+  wait_cycles(6);
+  slot_attn_button[port - 1] <= 1'b0;
+  wait_cycles(6);
+endtask
+
+task automatic pulse_fault(input int port);
+  @(posedge clk);
+  slot_power_fault[port - 1] <= 1'b1;
+  wait_cycles(6);
+  slot_power_fault[port - 1] <= 1'b0;
+  wait_cycles(6);
+endtask
+
+task automatic set_presence(input int port, input bit present);
+  @(posedge clk);
+  slot_presence[port - 1] <= present;
+  wait_cycles(6);
+endtask
+
+// The test drives power good of this slot from now on
+task automatic manual_power(input int port, input bit manual, input bit good = 1'b0);
+  @(posedge clk);
+  slot_manual_power[port - 1] <= manual;
+  if (manual) slot_power_good[port - 1] <= good;
+endtask
+
+task automatic set_power_good(input int port, input bit good);
+  @(posedge clk);
+  slot_power_good[port - 1] <= good;
+endtask
+
+// ============================================================================
+// Register access
+// ============================================================================
+// Slot Control alone (bytes 0 and 1), which is a command
+task automatic slot_command(input int port, input bit [15:0] control);
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'(port - 1), 3'd0, CFG_SLOT_CTL, {16'h0, control},
+               4'b0011);
+endtask
+
+// Slot Status alone (bytes 2 and 3), which is not a command
+task automatic slot_clear(input int port, input bit [15:0] status = STS_ALL);
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'(port - 1), 3'd0, CFG_SLOT_CTL, {status, 16'h0},
+               4'b1100);
+endtask
+
+// Reads are checked against the model by the scoreboard
+task automatic slot_read(input int port);
+  bit [31:0] value;
+  host_cfg_read(port, CFG_SLOT_CTL, value);
+endtask
+
+task automatic msi_read(input int port);
+  bit [31:0] value;
+  host_cfg_read(port, CFG_MSI_CTL, value);
+  host_cfg_read(port, CFG_MSI_MASK, value);
+  host_cfg_read(port, CFG_MSI_PENDING, value);
+endtask
+
+function automatic bit [63:0] msi_address(input int port, input bit wide);
+  return (wide ? MSI_BASE_HIGH : MSI_BASE) + 64'(port * 'h10);
+endfunction
+
+task automatic msi_setup(input int port, input bit wide, input bit enable = 1'b1);
+  bit [63:0] address;
+  address = msi_address(port, wide);
+  host_cfg_write(port, CFG_MSI_ADDR, address[31:0]);
+  host_cfg_write(port, CFG_MSI_ADDR_HI, address[63:32]);
+  host_cfg_write(port, CFG_MSI_DATA, 32'h0000_4100 + 32'(port));
+  host_cfg_write(port, CFG_MSI_CTL, {15'h0, enable, 16'h0});
+endtask
+
+task automatic msi_mask(input int port, input bit masked);
+  host_cfg_write(port, CFG_MSI_MASK, {31'h0, masked});
+endtask
+
+// Slot outputs and link holds against the model
+task automatic check_slot_pins(input string step);
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    if (slot_power_en[port - 1] !== model_env.irq.power_enable(port)) begin
+      tb_error($sformatf("%s: slot_power_en_o of port %0d is %b, expected %b", step, port,
+                         slot_power_en[port - 1], model_env.irq.power_enable(port)));
+    end
+    if (slot_attn_ind[port - 1] !== model_env.irq.attention_indicator(port) ||
+        slot_power_ind[port - 1] !== model_env.irq.power_indicator(port)) begin
+      tb_error($sformatf("%s: indicators of port %0d are %b/%b, expected %b/%b", step, port,
+                         slot_attn_ind[port - 1], slot_power_ind[port - 1],
+                         model_env.irq.attention_indicator(port),
+                         model_env.irq.power_indicator(port)));
+    end
+    if (model_env.irq.link_held(port) && link_disable[port] !== 1'b1) begin
+      tb_error($sformatf("%s: link of port %0d not held while its slot is not On", step,
+                         port));
+    end
+    if (!model_env.irq.link_held(port) && !link_held_elsewhere(port) &&
+        link_disable[port] !== 1'b0) begin
+      tb_error($sformatf("%s: link of port %0d held, with its slot %s", step, port,
+                         slot_presence[port - 1] ? "On" : "empty"));
+    end
+  end
+endtask
+
+// Causes of a link hold other than the slot
+function automatic bit link_held_elsewhere(input int port);
+  return !model_env.model.port_active[0] || model_env.model.contained[port] ||
+         model_env.model.bridges[0].secondary_reset() ||
+         model_env.model.bridges[port].secondary_reset();
+endfunction
+
+task automatic irq_bring_up();
+  bring_up();
+  model_env.irq.verbose = $test$plusargs("IRQ_VERBOSE");
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+endtask
+
+// Wait until the owed upstream TLPs have left
+// Completions of the host's own reads are dropped from its queue, so that a
+// later configuration request cannot take one with the same tag.
+task automatic irq_settle(input int unsigned cycles = EVENT_GAP);
+  wait_cycles(cycles);
+  settle(20000);
+  partners[0].rx_q.delete();
+endtask
+
+// Hot-plug events of one port raise the bridge's interrupt
+task automatic hotplug_enable(input int port, input bit [15:0] enables = SLOT_EN_EVENTS);
+  slot_command(port, enables | SLOT_IND_OFF);
+  irq_settle();
+  slot_clear(port);
+endtask
+
+function automatic int upstream_count(input bit [7:0] code);
+  int count;
+  count = 0;
+  foreach (model_env.egress_log[0][index]) begin
+    if (model_env.egress_log[0][index].is_msg() &&
+        model_env.egress_log[0][index].msg_code() == code) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+task automatic send_intx(input int port, input int pin, input bit level, input int tc = 0);
+  partners[port].send(tlp_message((level ? CODE_ASSERT_INTA : CODE_DEASSERT_INTA) + 8'(pin),
+                                  ROUTE_LOCAL, source_rid(port), 8'h00, 32'h0, 32'h0, , tc));
+endtask
+
+task automatic check_counter(input logic [15:0] addr, input bit [31:0] start_value,
+                             input int expected, input string name);
+  bit [31:0] end_value;
+  axi_read(addr, end_value);
+  if (end_value - start_value != 32'(expected)) begin
+    tb_error($sformatf("%s rose by %0d, expected %0d", name, end_value - start_value, expected));
+  end
+endtask
+
+// ============================================================================
+// Slot events
+// ============================================================================
+// Every event of every slot, with MSI on odd ports and INTx on even ports
+task automatic test_hp_slot_events();
+  bit ok;
+  irq_bring_up();
+  check_slot_pins("after bring-up");
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    slot_read(port);
+    if (port % 2 == 1) msi_setup(port, port == 3);
+    hotplug_enable(port, SLOT_EN_EVENTS | SLOT_EN_COMMAND);
+  end
+  irq_settle();
+
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    // Attention button, twice while its status is set, then cleared
+    press_button(port);
+    irq_settle();
+    slot_read(port);
+    press_button(port);
+    irq_settle();
+    slot_clear(port, STS_BUTTON);
+    irq_settle();
+    slot_read(port);
+
+    // Card out and back in
+    set_presence(port, 1'b0);
+    irq_settle();
+    slot_read(port);
+    slot_clear(port, STS_PRESENCE);
+    irq_settle();
+    set_presence(port, 1'b1);
+    irq_settle();
+    slot_read(port);
+    slot_clear(port, STS_PRESENCE);
+    irq_settle();
+
+    // Power fault: the slot turns off and its link goes down
+    pulse_fault(port);
+    irq_settle(1000);
+    slot_read(port);
+    check_slot_pins($sformatf("fault on port %0d", port));
+    slot_clear(port);
+    irq_settle();
+
+    // Power back on by command, Command Completed once power is good
+    slot_command(port, SLOT_EN_EVENTS | SLOT_EN_COMMAND | SLOT_IND_OFF);
+    wait_links_active('1, 20000, ok);
+    irq_settle();
+    slot_read(port);
+    check_slot_pins($sformatf("power on of port %0d", port));
+    slot_clear(port);
+    irq_settle();
+
+    // Indicators
+    slot_command(port, SLOT_EN_EVENTS | SLOT_EN_COMMAND | 16'h0140 | 16'(port % 2) << 7);
+    irq_settle();
+    check_slot_pins($sformatf("indicators of port %0d", port));
+    slot_read(port);
+    slot_clear(port);
+    irq_settle();
+  end
+
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    slot_read(port);
+    msi_read(port);
+    if (port % 2 == 1 && model_env.irq.msi_owed[port] == 0) begin
+      tb_error($sformatf("no MSI predicted for bridge %0d", port));
+    end
+  end
+  check_slot_pins("end");
+  model_close();
+endtask
+
+// ============================================================================
+// Power controller handshake
+// ============================================================================
+task automatic power_cycle_off(input int port, input bit [15:0] enables);
+  slot_command(port, enables | SLOT_IND_OFF | SLOT_PCC_OFF);
+  irq_settle(1000);
+  slot_clear(port);
+  irq_settle();
+endtask
+
+task automatic test_hp_power();
+  bit        ok;
+  bit [15:0] enables;
+  int        port;
+  port    = 2;
+  enables = SLOT_EN_FAULT | SLOT_EN_PRESENCE | SLOT_EN_COMMAND | SLOT_EN_HOTPLUG;
+
+  irq_bring_up();
+  msi_setup(port, 1'b0);
+  hotplug_enable(port, enables);
+
+  // Power good late
+  power_cycle_off(port, enables);
+  manual_power(port, 1'b1, 1'b0);
+  slot_command(port, enables | SLOT_IND_OFF);
+  wait_cycles(3000);
+  slot_read(port);
+  check_slot_pins("powering, power good late");
+  set_power_good(port, 1'b1);
+  wait_links_active('1, 20000, ok);
+  irq_settle();
+  slot_read(port);
+  check_slot_pins("power good late");
+  slot_clear(port);
+  irq_settle();
+
+  // Power good never: the power-on times out as a power fault
+  power_cycle_off(port, enables);
+  set_power_good(port, 1'b0);
+  slot_command(port, enables | SLOT_IND_OFF);
+  wait_cycles(8000);
+  slot_read(port);
+  check_slot_pins("powering, power good never");
+  wait_cycles(model_pkg_timeout() + 1000);
+  slot_read(port);
+  check_slot_pins("power-on timed out");
+  slot_clear(port);
+  irq_settle();
+
+  // Power fault while powering
+  slot_command(port, enables | SLOT_IND_OFF);
+  wait_cycles(200);
+  pulse_fault(port);
+  irq_settle();
+  slot_read(port);
+  check_slot_pins("fault while powering");
+  slot_clear(port);
+  irq_settle();
+
+  // Card removed while powering, then put back
+  slot_command(port, enables | SLOT_IND_OFF);
+  wait_cycles(200);
+  set_presence(port, 1'b0);
+  irq_settle();
+  slot_read(port);
+  check_slot_pins("card removed while powering");
+  slot_clear(port);
+  irq_settle();
+  set_presence(port, 1'b1);
+  irq_settle();
+  slot_clear(port);
+  irq_settle();
+
+  // A command written while powering completes with the power-on
+  slot_command(port, enables | SLOT_IND_OFF);
+  wait_cycles(200);
+  slot_command(port, enables | 16'h0240);
+  wait_cycles(200);
+  slot_read(port);
+  check_slot_pins("second command while powering");
+  set_power_good(port, 1'b1);
+  wait_links_active('1, 20000, ok);
+  irq_settle();
+  slot_read(port);
+  slot_clear(port);
+  irq_settle();
+
+  // Power good lost while On
+  set_power_good(port, 1'b0);
+  irq_settle(1000);
+  slot_read(port);
+  check_slot_pins("power good lost");
+  slot_clear(port);
+  irq_settle();
+
+  // Back to the testbench power controller
+  manual_power(port, 1'b0);
+  slot_command(port, enables | SLOT_IND_OFF);
+  wait_links_active('1, 20000, ok);
+  irq_settle();
+  slot_read(port);
+  check_slot_pins("end");
+  model_close();
+endtask
+
+function automatic int model_pkg_timeout();
+  return gsw_model_pkg::POWER_ON_TIMEOUT;
+endfunction
+
+// ============================================================================
+// Slot and MSI registers
+// ============================================================================
+// All ones written to every slot and MSI register, read back, then cleared
+task automatic irq_register_sweep();
+  int offsets[$] = '{'h54, 'h58, 'h80, 'h84, 'h88, 'h8C, 'h90, 'h94};
+  int writable[$] = '{'h84, 'h88, 'h8C, 'h90, 'h94};
+  bit [31:0] value;
+  for (int bridge = 0; bridge < NUM_PORTS; bridge++) begin
+    foreach (offsets[index]) host_cfg_read(bridge, offsets[index], value);
+    foreach (writable[index]) host_cfg_write(bridge, writable[index], 32'hFFFF_FFFF);
+    host_cfg_write(bridge, 'h54, 32'hFFFF_FFFF);
+    if (bridge == 0) host_cfg_write(bridge, CFG_SLOT_CTL, 32'hFFFF_FFFF);
+    foreach (offsets[index]) host_cfg_read(bridge, offsets[index], value);
+    foreach (writable[index]) host_cfg_write(bridge, writable[index], 32'h0);
+    host_cfg_read(bridge, CFG_MSI_MASK, value);
+  end
+endtask
+
+// ============================================================================
+// MSI masking and the no-second-message rule
+// ============================================================================
+task automatic test_msi_mask();
+  int port;
+  port = 3;
+  irq_bring_up();
+  irq_register_sweep();
+  msi_setup(port, 1'b1);
+  msi_setup(5, 1'b0);
+  hotplug_enable(port, SLOT_EN_BUTTON | SLOT_EN_HOTPLUG);
+  hotplug_enable(5, SLOT_EN_BUTTON | SLOT_EN_HOTPLUG);
+
+  // One message per rising level, none while the status stays set
+  press_button(port);
+  irq_settle();
+  press_button(port);
+  irq_settle();
+  msi_read(port);
+  slot_clear(port);
+  irq_settle();
+
+  // Masked: pending, then sent on unmask
+  msi_mask(port, 1'b1);
+  press_button(port);
+  irq_settle();
+  msi_read(port);
+  msi_mask(port, 1'b0);
+  irq_settle();
+  msi_read(port);
+  slot_clear(port);
+  irq_settle();
+
+  // Masked, and the level falls: pending cleared, nothing sent
+  msi_mask(port, 1'b1);
+  press_button(port);
+  irq_settle();
+  slot_clear(port);
+  irq_settle();
+  msi_read(port);
+  msi_mask(port, 1'b0);
+  irq_settle();
+  msi_read(port);
+
+  // Bus Master Enable clear: pending until it is set
+  host_cfg_write(port, CFG_COMMAND, CMD_NO_MASTER);
+  press_button(port);
+  irq_settle();
+  msi_read(port);
+  host_cfg_write(port, CFG_COMMAND, CMD_DEFAULT);
+  irq_settle();
+  msi_read(port);
+  slot_clear(port);
+  irq_settle();
+
+  // MSI disabled: the bridge's INTA is used, and enabling MSI while the level
+  // is high sends nothing
+  msi_setup(port, 1'b1, 1'b0);
+  press_button(port);
+  irq_settle();
+  msi_setup(port, 1'b1, 1'b1);
+  irq_settle();
+  msi_read(port);
+  slot_clear(port);
+  irq_settle();
+  press_button(port);
+  irq_settle();
+  slot_clear(port);
+  irq_settle();
+
+  // MSI disabled with Interrupt Disable set: no INTx
+  msi_setup(port, 1'b1, 1'b0);
+  host_cfg_write(port, CFG_COMMAND, CMD_INTX_OFF);
+  press_button(port);
+  irq_settle();
+  host_cfg_write(port, CFG_COMMAND, CMD_DEFAULT);
+  irq_settle();
+  slot_clear(port);
+  irq_settle();
+
+  // Two bridges at once, 32-bit and 64-bit addresses
+  msi_setup(port, 1'b1);
+  press_button(port);
+  press_button(5);
+  irq_settle();
+  slot_clear(port);
+  slot_clear(5);
+  irq_settle();
+  msi_read(port);
+  msi_read(5);
+  model_close();
+endtask
+
+// ============================================================================
+// INTx aggregation
+// ============================================================================
+// Ports 1, 2, 3 and 4 with wires A, D, C and B all drive upstream INTA
+task automatic intx_orders(input int ports[3], input int pins[3]);
+  int order[3];
+  int assert_order[$];
+  int deassert_order[$];
+  for (int first = 0; first < 3; first++) begin
+    for (int second = 0; second < 3; second++) begin
+      if (second == first) continue;
+      assert_order.push_back(first * 3 + second);
+    end
+  end
+  foreach (assert_order[index]) begin
+    foreach (assert_order[inner]) begin
+      order[0] = assert_order[index] / 3;
+      order[1] = assert_order[index] % 3;
+      order[2] = 3 - order[0] - order[1];
+      for (int step = 0; step < 3; step++) begin
+        send_intx(ports[order[step]], pins[order[step]], 1'b1);
+        wait_cycles(EVENT_GAP / 2);
+      end
+      order[0] = assert_order[inner] / 3;
+      order[1] = assert_order[inner] % 3;
+      order[2] = 3 - order[0] - order[1];
+      for (int step = 0; step < 3; step++) begin
+        send_intx(ports[order[step]], pins[order[step]], 1'b0);
+        wait_cycles(EVENT_GAP / 2);
+      end
+    end
+  end
+  irq_settle();
+endtask
+
+task automatic test_intx_swizzle();
+  bit        ok;
+  bit [31:0] intx_before;
+  bit [31:0] drop_before;
+  int        intx_sent;
+  int        drop_sent;
+  int        ports[3];
+  int        pins[3];
+  int        first_deassert;
+
+  irq_bring_up();
+  axi_read(AXI_INT_MSG_INTX, intx_before);
+  axi_read(AXI_INT_MSG_DROP, drop_before);
+  intx_sent = 0;
+  drop_sent = 0;
+
+  // Each wire of each port alone
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    for (int pin = 0; pin < 4; pin++) begin
+      send_intx(port, pin, 1'b1);
+      wait_cycles(EVENT_GAP / 2);
+      send_intx(port, pin, 1'b1);
+      wait_cycles(EVENT_GAP / 2);
+      send_intx(port, pin, 1'b0);
+      wait_cycles(EVENT_GAP / 2);
+      intx_sent += 3;
+    end
+  end
+  irq_settle();
+
+  // Three ports on one upstream wire, asserted and deasserted in every order
+  ports = '{1, 2, 3};
+  pins  = '{0, 3, 2};
+  intx_orders(ports, pins);
+  ports = '{4, 5, 7};
+  pins  = '{1, 0, 2};
+  intx_orders(ports, pins);
+  intx_sent += 2 * 36 * 6;
+
+  // A link-down clears the wires of its port only
+  send_intx(4, 1, 1'b1);
+  send_intx(6, 0, 1'b1);
+  send_intx(2, 3, 1'b1);
+  intx_sent += 3;
+  irq_settle();
+  phys[4].link_down(400);
+  irq_settle(1500);
+  wait_links_active('1, 20000, ok);
+  irq_settle();
+  send_intx(2, 3, 1'b0);
+  irq_settle();
+  send_intx(4, 1, 1'b0);
+  send_intx(6, 0, 1'b0);
+  intx_sent += 3;
+  irq_settle();
+
+  // Four wires fall together when their port goes down, lowest wire first
+  for (int pin = 0; pin < 4; pin++) begin
+    send_intx(5, pin, 1'b1);
+    wait_cycles(EVENT_GAP / 2);
+  end
+  intx_sent += 4;
+  irq_settle();
+  first_deassert = model_env.egress_log[0].size();
+  phys[5].link_down(400);
+  irq_settle(1500);
+  wait_links_active('1, 20000, ok);
+  irq_settle();
+  check_deassert_order(first_deassert);
+
+  // Not TC0, and from port 0: discarded
+  send_intx(1, 0, 1'b1, 1);
+  send_intx(0, 0, 1'b1);
+  drop_sent += 2;
+  irq_settle();
+
+  // Bridge INTA wires join the same aggregate
+  hotplug_enable(2, SLOT_EN_BUTTON | SLOT_EN_HOTPLUG);
+  send_intx(1, 1, 1'b1);
+  intx_sent++;
+  irq_settle();
+  press_button(2);
+  irq_settle();
+  send_intx(1, 1, 1'b0);
+  intx_sent++;
+  irq_settle();
+  slot_clear(2);
+  irq_settle();
+
+  check_counter(AXI_INT_MSG_INTX, intx_before, intx_sent, "INT_MSG_INTX");
+  check_counter(AXI_INT_MSG_DROP, drop_before, drop_sent, "INT_MSG_DROP");
+
+  // Wires asserted when port 0 goes down are forgotten and not sent again
+  send_intx(3, 1, 1'b1);
+  send_intx(6, 2, 1'b1);
+  irq_settle();
+  phys[0].link_down(400);
+  wait_cycles(1000);
+  wait_links_active('1, 40000, ok);
+  if (!ok) return;
+  enumerate_full();
+  irq_settle(2000);
+  model_close();
+endtask
+
+// Deassert_INTx messages after an index of the port 0 log go lowest wire first
+task automatic check_deassert_order(input int first);
+  int last_pin;
+  last_pin = -1;
+  for (int index = first; index < model_env.egress_log[0].size(); index++) begin
+    gsw_model_pkg::gsw_ref_tlp tlp;
+    tlp = model_env.egress_log[0][index];
+    if (tlp.is_msg() && tlp.msg_code() >= CODE_DEASSERT_INTA &&
+        tlp.msg_code() <= CODE_DEASSERT_INTA + 3) begin
+      if (int'(tlp.msg_code() - CODE_DEASSERT_INTA) <= last_pin) begin
+        tb_error($sformatf("Deassert_INT%s sent after Deassert_INT%s",
+                           string'(8'h41 + tlp.msg_code() - CODE_DEASSERT_INTA),
+                           string'(8'h41 + 8'(last_pin))));
+      end
+      last_pin = int'(tlp.msg_code() - CODE_DEASSERT_INTA);
+    end
+  end
+  if (last_pin < 0) tb_error("no Deassert_INTx sent after the link-down");
+endtask
+
+// ============================================================================
+// PME_Turn_Off and PME_TO_Ack
+// ============================================================================
+task automatic turn_off();
+  partners[0].send(tlp_message(CODE_PME_TURN_OFF, ROUTE_BCAST, HOST_RID));
+endtask
+
+task automatic test_pme_turn_off();
+  bit        ok;
+  bit [31:0] bcast_before;
+  bit [31:0] drop_before;
+  bit [31:0] other_before;
+  int        answers_before;
+  int        acks_before;
+
+  pme_responder_start();
+  irq_bring_up();
+  axi_read(AXI_INT_MSG_BCAST, bcast_before);
+  axi_read(AXI_INT_BCAST_DROP, drop_before);
+  axi_read(AXI_INT_MSG_OTHER, other_before);
+  answers_before = pme_responder.answers;
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    pme_responder.delay[port] = 50 + $urandom_range(500);
+  end
+
+  // Every link up
+  turn_off();
+  irq_settle(1500);
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    if (pme_responder.turn_offs[port] != 1) begin
+      tb_error($sformatf("port %0d received %0d PME_Turn_Off", port,
+                         pme_responder.turn_offs[port]));
+    end
+  end
+
+  // One link held down
+  phys[3].hold_down = 1'b1;
+  wait_cycles(500);
+  turn_off();
+  irq_settle(1500);
+  phys[3].hold_down = 1'b0;
+  wait_links_active('1, 20000, ok);
+  if (pme_responder.turn_offs[3] != 1) tb_error("PME_Turn_Off copied to a port that was down");
+
+  // A link that goes down before its PME_TO_Ack
+  pme_responder.answer[5] = 1'b0;
+  turn_off();
+  wait_cycles(2000);
+  phys[5].link_down(400);
+  irq_settle(1500);
+  wait_links_active('1, 20000, ok);
+  pme_responder.answer[5] = 1'b1;
+
+  // A second PME_Turn_Off while a slow port still owes its answer
+  pme_responder.delay[6] = 1500;
+  turn_off();
+  wait_cycles(700);
+  turn_off();
+  irq_settle(4000);
+  pme_responder.delay[6] = 100;
+
+  // An unsolicited PME_TO_Ack is consumed
+  partners[2].send(tlp_message(CODE_PME_TO_ACK, ROUTE_GATHER, source_rid(2)));
+  irq_settle();
+
+  acks_before = upstream_count(CODE_PME_TO_ACK);
+  if (acks_before != model_env.irq.pme_acks_owed) begin
+    tb_error($sformatf("%0d PME_TO_Ack sent on port 0, %0d expected", acks_before,
+                       model_env.irq.pme_acks_owed));
+  end
+  check_counter(AXI_INT_MSG_BCAST, bcast_before, 5, "INT_MSG_BCAST");
+  check_counter(AXI_INT_BCAST_DROP, drop_before, 1, "INT_BCAST_DROP");
+  check_counter(AXI_INT_MSG_OTHER, other_before, pme_responder.answers - answers_before + 1,
+                "INT_MSG_OTHER");
+  model_close();
+endtask
+
+// ============================================================================
+// Broadcast barrier
+// ============================================================================
+// Copies of a broadcast never pass the posted writes that port 0 queued before it
+task automatic test_bcast_barrier();
+  pme_responder_start();
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    partners[port].set_credits(0, CLASS_P, 4 + $urandom_range(8), 32 + $urandom_range(32));
+    partners[port].release_delay = 100 + $urandom_range(300);
+  end
+  irq_bring_up();
+  for (int round = 0; round < 6; round++) begin
+    for (int count = 0; count < 12; count++) begin
+      partners[0].send(make_write(0, 1 + $urandom_range(NUM_DS_PORTS - 1), random_length()));
+    end
+    if (round % 2 == 0) begin
+      partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0,
+                                   32'h1AB0_0000 + 32'(round)));
+    end else begin
+      turn_off();
+    end
+    for (int count = 0; count < 6; count++) begin
+      partners[0].send(make_write(0, 1 + $urandom_range(NUM_DS_PORTS - 1), random_length()));
+    end
+    wait_cycles(200 + $urandom_range(800));
+  end
+  irq_settle(2000);
+  model_close(100000);
+endtask
+
+// ============================================================================
+// Surprise removal
+// ============================================================================
+task automatic test_hp_surprise_removal();
+  bit        ok;
+  bit [31:0] value;
+  int        port;
+  port = 4;
+  irq_bring_up();
+  msi_setup(port, 1'b0);
+  hotplug_enable(port, SLOT_EN_PRESENCE | SLOT_EN_DLL | SLOT_EN_HOTPLUG);
+  partners[port].release_delay = 300;
+
+  // Traffic into the slot from every port, and the card pulled in the middle
+  fork
+    random_traffic(400, 30, 8'b1110_1111);
+    begin
+      wait_cycles(1500);
+      phys[port].hold_down = 1'b1;
+      slot_presence[port - 1] <= 1'b0;
+    end
+  join
+  irq_settle(2000);
+  slot_read(port);
+  slot_command(port, SLOT_EN_PRESENCE | SLOT_EN_DLL | SLOT_EN_HOTPLUG | SLOT_IND_OFF |
+               SLOT_PCC_OFF);
+  irq_settle();
+  slot_read(port);
+  check_slot_pins("after removal");
+  slot_clear(port);
+  irq_settle();
+
+  // Card back, powered by software
+  set_presence(port, 1'b1);
+  phys[port].hold_down = 1'b0;
+  irq_settle();
+  slot_command(port, SLOT_EN_PRESENCE | SLOT_EN_DLL | SLOT_EN_HOTPLUG | SLOT_IND_OFF);
+  wait_links_active('1, 20000, ok);
+  irq_settle();
+  slot_read(port);
+  check_slot_pins("after reinsertion");
+  slot_clear(port);
+  irq_settle();
+  random_traffic(300, 30);
+  irq_settle(2000);
+
+  // Again with containment on fatal errors, Completer Abort and the DPC
+  // interrupt, which shares the bridge's MSI with hot-plug
+  dpc_control(port, 8'h0D);
+  fork
+    random_traffic(400, 30, 8'b1110_1111);
+    begin
+      wait_cycles(1500);
+      phys[port].hold_down = 1'b1;
+      slot_presence[port - 1] <= 1'b0;
+    end
+  join
+  irq_settle(2000);
+  slot_read(port);
+  host_cfg_read(port, CFG_DPC_STATUS, value);
+  slot_command(port, SLOT_EN_PRESENCE | SLOT_EN_DLL | SLOT_EN_HOTPLUG | SLOT_IND_OFF |
+               SLOT_PCC_OFF);
+  irq_settle();
+  slot_clear(port);
+  irq_settle();
+  dpc_release(port);
+  irq_settle();
+  host_cfg_read(port, CFG_DPC_STATUS, value);
+  set_presence(port, 1'b1);
+  phys[port].hold_down = 1'b0;
+  irq_settle();
+  slot_command(port, SLOT_EN_PRESENCE | SLOT_EN_DLL | SLOT_EN_HOTPLUG | SLOT_IND_OFF);
+  wait_links_active('1, 20000, ok);
+  irq_settle();
+  slot_read(port);
+  check_slot_pins("after reinsertion from containment");
+  slot_clear(port);
+  irq_settle();
+
+  // A surprise link-down alone: the DPC interrupt sends the MSI
+  slot_command(port, SLOT_EN_PRESENCE | SLOT_EN_HOTPLUG | SLOT_IND_OFF);
+  irq_settle();
+  slot_clear(port);
+  irq_settle();
+  phys[port].link_down(300);
+  irq_settle(1500);
+  host_cfg_read(port, CFG_DPC_STATUS, value);
+  msi_read(port);
+  dpc_release(port);
+  wait_links_active('1, 20000, ok);
+  irq_settle();
+  slot_read(port);
+  slot_clear(port);
+  irq_settle();
+  random_traffic(300, 30);
+  model_close(60000);
+endtask
+
+// DPC Control byte: Trigger Enable, Completion Control, Interrupt Enable, ERR_COR Enable
+task automatic dpc_control(input int port, input bit [7:0] control);
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'(port - 1), 3'd0, CFG_DPC_CONTROL,
+               {8'h00, control, 16'h0}, 4'b0100);
+endtask
+
+task automatic dpc_release(input int port);
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'(port - 1), 3'd0, CFG_DPC_STATUS, 32'h0000_0001,
+               4'b0001);
+endtask
+
+// ============================================================================
+// Random mix with hot-plug events and INTx traffic
+// ============================================================================
+task automatic irq_random_events(input int count);
+  for (int index = 0; index < count; index++) begin
+    int port;
+    int pick;
+    port = 1 + $urandom_range(NUM_DS_PORTS - 1);
+    pick = $urandom_range(9);
+    if (pick < 3) begin
+      press_button(port);
+    end else if (pick < 6) begin
+      send_intx(port, $urandom_range(3), $urandom_range(1));
+    end else if (pick < 8) begin
+      slot_clear(port);
+    end else if (pick < 9) begin
+      set_presence(port, 1'b0);
+      wait_cycles(EVENT_GAP);
+      set_presence(port, 1'b1);
+    end else if ($urandom_range(1) == 0) begin
+      slot_read(port);
+    end else begin
+      // Power fault under traffic, then power restored by command
+      pulse_fault(port);
+      wait_cycles(EVENT_GAP);
+      slot_command(port, SLOT_EN_BUTTON | SLOT_EN_PRESENCE | SLOT_EN_HOTPLUG | SLOT_IND_OFF);
+    end
+    wait_cycles(EVENT_GAP + $urandom_range(EVENT_GAP));
+  end
+endtask
+
+task automatic test_random_mix_irq();
+  pme_responder_start();
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    if ($urandom_range(1) == 0) begin
+      partners[port].set_credits(0, CLASS_P, 4 + $urandom_range(12), 32 + $urandom_range(64));
+      partners[port].release_delay = 20 + $urandom_range(200);
+    end
+  end
+  irq_bring_up();
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    if ($urandom_range(1) == 0) msi_setup(port, $urandom_range(1));
+    hotplug_enable(port, SLOT_EN_BUTTON | SLOT_EN_PRESENCE | SLOT_EN_HOTPLUG);
+  end
+  // The host sends no traffic of its own, so that its configuration requests
+  // keep tags of their own
+  fork
+    random_traffic(1500, 30, 8'b1111_1110, 6);
+    irq_random_events(60);
+  join
+  turn_off();
+  irq_settle(2000);
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    for (int pin = 0; pin < 4; pin++) send_intx(port, pin, 1'b0);
+    slot_read(port);
+    msi_read(port);
+  end
+  model_close(100000);
+endtask
