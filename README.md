@@ -24,8 +24,9 @@ slave.
         +---------+--------------------------------------------------+
                   | internal function
         +---------+--------------------------------------------------+
-        | gsw_ctrl: eight virtual bridges, internal completer,        |
-        | internal TLP source, AXI4-Lite registers and counters       |
+        | gsw_ctrl: eight virtual bridges, AER, DPC, ACS, hot-plug,   |
+        | MSI and INTx, internal completer, internal TLP source,      |
+        | AXI4-Lite registers and counters                            |
         +-------------------------------------------------------------+
 ```
 
@@ -45,13 +46,25 @@ slave.
 - Weighted round-robin port arbitration and strict or weighted VC arbitration.
 - Eight Type 1 virtual bridges with the PCI Express, MSI and VC capabilities,
   memory and prefetchable windows, bus ranges and Type 1 to Type 0 conversion.
+- AER on every bridge with header log and first error pointer, ERR_COR,
+  ERR_NONFATAL and ERR_FATAL sent and forwarded upstream under the reporting
+  enables.
+- Downstream Port Containment on an uncorrectable error, an ERR message from
+  below or a surprise link-down, with queues flushed, non-posted requests
+  completed with UR or CA and the release after the queues drain.
+- ACS source validation, translation blocking, peer-to-peer request and
+  completion redirect and upstream forwarding.
+- Hot-plug slots with a power-controller handshake, MSI with per-vector
+  masking or INTx per bridge, and INTx aggregation with swizzling.
+- Broadcast messages copied to every downstream port with the posted barrier,
+  PME_TO_Ack gathered, and ECRC digests forwarded unchanged.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | rtl/ | SystemVerilog RTL, one `.f` file list per build (`gsw_top.f`, `gsw_port.f`, `gsw_core.f`, `gsw_ctrl.f`) |
-| dv/ | Testbench, bus-functional models, reference model, tests, protocol models, planted faults |
+| dv/ | Testbench, bus-functional models, reference model, tests, the root-complex test under cocotb (`dv/cocotb`), protocol models, planted faults |
 | doc/ | Specification in reStructuredText, starting at `doc/index.rst` |
 | syn/ | Timing constraints and synthesis settings |
 | sw/ | Register header `gsw_regs.h` |
@@ -61,6 +74,14 @@ slave.
 
 The test command is `.ci/run`, which runs `make lint`, `make elab`,
 `make test` and `make mutants` and ends with a line `N passed, N failed`.
+It installs the packages it needs where they are missing, and stops with one
+line naming any tool it cannot install. `make test` runs every unit and
+top-level test in the simulator and in Verilator, and the top-level tests once
+more from a random start state. Verilator builds each testbench once, while
+the simulator runs. The root-complex test (`dv/cocotb`) runs in the
+simulator under cocotb 2.1 with cocotbext-pcie 0.2.16, which `make test`
+installs from PyPI into a virtual environment in the build folder.
+`make test BUILD=DIR` keeps its outputs in DIR.
 `make model` checks the protocol models (outside CI). The tools each step uses,
 and their versions, are listed in `tools/README.rst`.
 
@@ -71,26 +92,30 @@ that produced it; the targets are the statement of work's.
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
-| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.93% (worst port, worst start) | at least 97% | `make test` (throughput) |
-| Zero-load latency, first ingress beat to first egress beat | 37 cycles (worst start) | at most 48 | `make test` (latency) |
-| Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 98.96% (worst start) | at least 90% | `make test` (lcrc_throughput) |
-| Egress beats carrying TLP bytes with Acks 1 us late | 99.05% (worst start) | at least 97% | `make test` (replay_window) |
+| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.81% (worst port, worst start) | at least 97% | `make test` (throughput) |
+| Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | 99.98% (worst port, worst start) | none | `make test` (throughput_64b) |
+| Zero-load latency, first ingress beat to first egress beat, payloads of 4, 64, 256 and 512 bytes | 35, 40, 45 and 45 cycles; 45 worst (worst start) | at most 48 | `make test` (latency) |
+| Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 99.09% (worst start) | at least 90% | `make test` (lcrc_throughput) |
+| Egress beats carrying TLP bytes with Acks 1 us late | 99.21% (worst start) | at least 97% | `make test` (replay_window) |
 | Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC | the same | `make test` (credit_example) |
-| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +197 ps | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: port slice | -33 ps (best of two runs) | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -645 ps | at least 0 | `make synth` |
+| Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
+| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +246 ps | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +79.8 ps | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -177 ps on 250 endpoints (second attempt) | at least 0 | `make synth` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
-| Issue pipeline model | 4,717 states, no error | no error | `make model` |
+| Issue pipeline model | 14,631 states, no error | no error | `make model` |
+| Planted faults | 30 drawn: 26 killed, 1 proved equivalent, 2 waived, 1 survivor | every one killed, proved or waived (two waivers at most) | `make mutants` |
 
-Each test runs from a four-state start and from a random start state, and the
-worst of the two is given. All top-level tests but one pass in both, as do the
-unit tests of the data link layers and the shared buffer, and six top-level
-tests also pass in Verilator. `.ci/run` reported 113 passed, 0 failed, with
-two known failures as listed, in 23 minutes on eight cores, most of it the
-Verilator build. The
-one failing test, the misses above and the parts not yet built are listed in
-the known issues. Place and route (`make pnr`), coverage and formal proofs
-have not been run.
+Each top-level test runs from a four-state start and from a random start state,
+and the worst of the two is given. `.ci/run` on a clean clone with an empty
+HOME took 31 minutes on eight cores: lint and elaboration of every build,
+every unit and top-level test in the simulator and in Verilator, the
+top-level tests again from a random start, the root-complex test and the
+planted faults. It counted 280 passed and 1 failed, the Verilator run of
+random_mix_irq, which is now listed, with the surviving planted fault as the
+other known issue. The misses above, the known faults and the parts not yet
+built are listed in the known issues.
+Place and route (`make pnr`), coverage and formal proofs have not been run.
 
 ## Known issues
 
