@@ -427,7 +427,8 @@ ingress ports, or on different VCs, is free.
   the completer ID of a completion.
 * A posted request never waits behind a non-posted request that lacks credits.
 * Copies of a broadcast message from port 0 do not pass posted requests that
-  came in on port 0 before the message.
+  came in on port 0 on VC0 before the message, and posted requests that came in
+  on port 0 on VC0 after the message do not pass its copies.
 
 Completions from the switch itself have no ordering relation to switched
 traffic.
@@ -484,6 +485,12 @@ Secondary bus reset of bridge p ``link_disable_o[p]`` asserted while the bit is 
 ``link_disable_o[p]`` high      The PHY takes LinkUp low and the partner resets its DLL. The port
                                 leaves DL_Inactive only after LinkUp has been low and is high again
 =============================== ===============================================================
+
+A port whose LinkUp fell leaves DL_Inactive only when LinkUp is high again and
+the buffer slice holds nothing for the port, so a TLP that was queued for the
+port before or while its link was down is handled as in 3.6.5 and is never sent
+on the returning link. On a downstream port ``link_disable_o`` is not raised for
+this wait. The port simply sends no InitFC until the buffer slice is empty for it.
 
 3.8 Management Interface
 ========================
@@ -646,7 +653,12 @@ ERR_FATAL      An unmasked uncorrectable error with its severity bit set, while
 
 An Unsupported Request also needs Unsupported Request Reporting Enable before it
 requests ERR_NONFATAL or ERR_FATAL. A bridge's own error that triggers containment
-is still reported by its message, and the DPC ERR_COR is sent in addition.
+(section 3.11.3), a Surprise Down among them, is logged as usual but requests no
+ERR_NONFATAL or ERR_FATAL, because the trigger reports it. The trigger requests
+ERR_COR instead when DPC ERR_COR Enable is set. Each error is judged alone, so an
+error that meets DPC Trigger Enable is not reported by message while another error
+of the same cycle that does not is reported as usual. An error at a port that is
+already contained triggers nothing and is reported as usual.
 
 Each bridge holds one pending flag per message type. A request sets the flag, and
 a request that arrives while the flag is set merges into it. The flag clears when
@@ -1102,7 +1114,8 @@ DL_Active here when it was in DL_Active in the previous cycle.
 A copy carries the header of the message unchanged, with its digest if it has
 one, and is sent on VC0. It is sent only after every posted request that port
 0 queued for the same port on VC0 before the message, so it never passes them
-(3.6.4). Copies and completions for one port leave in the order in which they
+(3.6.4), and a posted request that port 0 queues for that port on VC0 after the
+message is sent only after the copy, or after the copy is discarded. Copies and completions for one port leave in the order in which they
 were queued.
 
 A downstream port that is not in DL_Active when the copies are queued gets no
