@@ -108,6 +108,7 @@ module gsw_top
       .ing_desc_o    (ing_desc[port]),
       .ing_end_o     (ing_end[port]),
       .fc_release_i  (fc_release[port]),
+      .egress_empty_i(port_empty[port]),
       .egr_xfer_i    (egr_xfer[port]),
       .egr_ready_o   (egr_ready[port]),
       .egr_done_o    (egr_done[port]),

@@ -51,6 +51,7 @@ module gsw_dl_rx
     logic     nullify;
     logic     cut_off;
     logic     synthetic;
+    logic     old;
   } tlp_end_t;
 
   // --------------------------------------------------------------------------
@@ -207,9 +208,10 @@ module gsw_dl_rx
   // --------------------------------------------------------------------------
   // End records beside the LCRC pipeline
   // --------------------------------------------------------------------------
-  // Every record still in flight when the link leaves DL_Init or DL_Active is
-  // marked aborted, so no verdict of the old link can move the sequence state
-  // or report a pass to the new one.
+  // A record still in flight when the link leaves DL_Init or DL_Active is
+  // marked old. Its TLP was received whole, so its verdict still goes to the
+  // transaction layer, but it moves no sequence state and schedules no Ack or
+  // Nak. The link control stays in DL_Inactive until these verdicts are out.
   tlp_end_t end_new;
   tlp_end_t end1_q;
   tlp_end_t end2_q;
@@ -232,15 +234,15 @@ module gsw_dl_rx
       end1_q <= '0;
       end2_q <= '0;
     end else begin
-      end1_q         <= end_new;
-      end2_q         <= end1_q;
-      end2_q.cut_off <= end1_q.cut_off || !accepting;
+      end1_q     <= end_new;
+      end2_q     <= end1_q;
+      end2_q.old <= end1_q.old || !accepting;
     end
   end
 
   always_comb begin
-    ending         = end2_q;
-    ending.cut_off = end2_q.cut_off || !accepting;
+    ending     = end2_q;
+    ending.old = end2_q.old || !accepting;
   end
 
   // --------------------------------------------------------------------------
@@ -262,9 +264,11 @@ module gsw_dl_rx
   assign stale     = ending.ctx.epoch != epoch_q;
   assign live      = ending.valid && !ending.cut_off && !null_pass && !stale;
 
-  assign pass_good = live && ending.ctx.forward && crc_pass;
-  assign pass_dup  = live && !ending.ctx.forward && crc_pass && (ending.ctx.check == SEQ_DUP);
-  assign tlp_error = live && (!crc_pass || (!ending.ctx.forward && ending.ctx.check == SEQ_GAP));
+  assign pass_good = live && !ending.old && ending.ctx.forward && crc_pass;
+  assign pass_dup  = live && !ending.old && !ending.ctx.forward && crc_pass
+                  && (ending.ctx.check == SEQ_DUP);
+  assign tlp_error = live && !ending.old
+                  && (!crc_pass || (!ending.ctx.forward && ending.ctx.check == SEQ_GAP));
   assign send_nak  = tlp_error && !nak_scheduled_q;
   assign rollback  = live && ending.ctx.forward && !crc_pass;
 
@@ -280,30 +284,18 @@ module gsw_dl_rx
     end
   end
 
-  tlp_verdict_t verdict_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      verdict_q        <= '0;
+      verdict_o        <= '0;
       tlp_seen_o       <= 1'b0;
       bad_tlp_o        <= 1'b0;
       receiver_error_o <= 1'b0;
     end else begin
-      verdict_q.valid  <= ending.valid && ending.ctx.forward;
-      verdict_q.status <= status;
+      verdict_o.valid  <= ending.valid && ending.ctx.forward;
+      verdict_o.status <= status;
       tlp_seen_o       <= pass_good || pass_dup;
       bad_tlp_o        <= tlp_error;
       receiver_error_o <= nested || stray_end || (beat && dllp_clash != '0);
-    end
-  end
-
-  // A pass decided in the cycle before the link went down is reported as
-  // nullified, so that receive credits are never counted against a link that
-  // has already returned them.
-  always_comb begin
-    verdict_o = verdict_q;
-    if (!accepting && verdict_q.status == END_GOOD) begin
-      verdict_o.status = END_NULLIFIED;
     end
   end
 
@@ -323,8 +315,11 @@ module gsw_dl_rx
     end else if (!accepting) begin
       next_rcv_seq_q  <= '0;
       expect_seq_q    <= '0;
-      epoch_q         <= 1'b0;
       nak_scheduled_q <= 1'b0;
+      // A failed old TLP still squashes the old TLPs behind it
+      if (rollback) begin
+        epoch_q <= !epoch_q;
+      end
     end else begin
       if (pass_good) begin
         next_rcv_seq_q <= ending.ctx.seq + 1'b1;
@@ -385,14 +380,15 @@ module gsw_dl_rx
   `GSW_ASSERT(a_open_or_ignored, !(active_q && ignore_q))
   `GSW_ASSERT(a_crc_aligned, crc_eop == (ending.valid && !ending.synthetic))
   `GSW_ASSERT(a_crc_eop_valid, crc_eop |-> crc_valid)
-  `GSW_ASSERT(a_verdict_after_eop, verdict_q.valid |-> $past(tlp_o.valid && tlp_o.eop, 2))
+  `GSW_ASSERT(a_verdict_after_eop, verdict_o.valid |-> $past(tlp_o.valid && tlp_o.eop, 2))
   `GSW_ASSERT(
       a_tlp_framing,
       tlp_o.valid && tlp_o.sop && !tlp_o.eop |=> !(tlp_o.valid && tlp_o.sop) until (tlp_o.valid && tlp_o.eop))
   `GSW_ASSERT(a_one_nak_while_scheduled, nak_scheduled_q |-> !send_nak)
   `GSW_ASSERT_KNOWN(a_verdict_known, verdict_o.valid)
   `GSW_ASSERT_KNOWN(a_tlp_valid_known, tlp_o.valid)
-  `GSW_COVER(c_squash, verdict_q.valid && verdict_q.status == END_SQUASHED)
+  `GSW_COVER(c_squash, verdict_o.valid && verdict_o.status == END_SQUASHED)
+  `GSW_COVER(c_old_pass, verdict_o.valid && verdict_o.status == END_GOOD && !accepting)
   `GSW_COVER(c_rollback, rollback)
   `GSW_COVER(c_duplicate, pass_dup)
   `GSW_COVER(c_abort, cut_off)

@@ -13,6 +13,7 @@ module gsw_link_ctrl
   input  logic                         link_up_i,
   input  logic                         vc1_enable_i,
   input  logic                         hold_i,
+  input  logic                         egress_empty_i,
   input  dllp_t       [DLLP_SLOTS-1:0] dllp_i,
   input  logic                         tlp_seen_i,
   input  fc_release_t                  release_i,
@@ -32,6 +33,8 @@ module gsw_link_ctrl
 
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned ROTATION_W = 2;
+  localparam int unsigned SETTLE_CYCLES = 8;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   typedef enum logic [2:0] {
     FC_IDLE  = 3'd0,
@@ -60,16 +63,22 @@ module gsw_link_ctrl
   dl_state_e               dl_state_d;
   logic                    link_low_seen_q;
   logic                    go_down;
+  logic     [SETTLE_W-1:0] settle_q;
+  logic                    settled;
   fc_state_e [NUM_VCS-1:0] fc_state_q;
   fc_state_e [NUM_VCS-1:0] fc_state_d;
 
   assign go_down = !link_up_i || hold_i;
+  assign settled = settle_q == SETTLE_W'(SETTLE_CYCLES);
 
+  // A returning link stays in DL_Inactive, sending no InitFC, until the buffer
+  // slice holds nothing for the port. TLPs queued for the old link are then
+  // all flushed and none of them is sent on the new one.
   always_comb begin
     dl_state_d = dl_state_q;
     case (dl_state_q)
       DL_INACTIVE: begin
-        if (link_low_seen_q && !go_down) begin
+        if (link_low_seen_q && !go_down && egress_empty_i && settled) begin
           dl_state_d = DL_INIT;
         end
       end
@@ -87,6 +96,19 @@ module gsw_link_ctrl
       end
       default: dl_state_d = DL_INACTIVE;
     endcase
+  end
+
+  // The receive DLL still reports verdicts of the old link for a few cycles
+  // after DL_Inactive is entered. They must reach the credit counters before
+  // FC init folds the old advertisement into the new one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= SETTLE_W'(SETTLE_CYCLES);
+    end else if (dl_state_q != DL_INACTIVE) begin
+      settle_q <= '0;
+    end else if (!settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,11 +623,15 @@ module gsw_link_ctrl
   `GSW_ASSERT(a_ready_inactive, dl_state_q == DL_INACTIVE |=> fc_limit_o.vc_ready == '0)
   `GSW_ASSERT(a_up_after_low,
               dl_state_q == DL_INACTIVE && dl_state_d == DL_INIT |-> link_low_seen_q)
+  `GSW_ASSERT(a_up_after_empty,
+              dl_state_q == DL_INACTIVE && dl_state_d == DL_INIT |-> egress_empty_i)
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_ready_check
     `GSW_ASSERT(a_ready_is_done, limit_q.vc_ready[vc] == (fc_state_q[vc] == FC_DONE))
   end
 
   `GSW_COVER(c_vc0_wait, fc_state_q[0] == FC_WAIT && !fc_latch[0])
+  `GSW_COVER(c_relink_wait, dl_state_q == DL_INACTIVE && link_low_seen_q && !go_down
+                            && !egress_empty_i)
   `GSW_COVER(c_fc_protocol, fc_protocol_o)
   `GSW_COVER(c_urgent_preempt, offer_live && !offer_q.urgent && any_urgent && !fc_dllp_taken_i)
   `GSW_COVER(c_vc1_done, fc_state_q[1] == FC_DONE)

@@ -26,6 +26,7 @@ module gsw_port
   output ing_desc_t    ing_desc_o,
   output ing_end_t     ing_end_o,
   input  fc_release_t  fc_release_i,
+  input  logic         egress_empty_i,
 
   // Egress from the core
   input  egr_xfer_t    egr_xfer_i,
@@ -91,24 +92,28 @@ module gsw_port
   // ==========================================================================
   // The route table changes only on configuration writes, so it is taken a
   // cycle late to keep the control slice's timing out of the routing compares.
-  // LinkUp, the containment hold and the credit releases are registered for
-  // the same reason towards the credit counters.
+  // LinkUp, the containment hold, the empty flag of the buffer slice and the
+  // credit releases are registered for the same reason towards the credit
+  // counters.
   route_table_t route_q;
   logic         link_up_q;
   logic         hold_q;
+  logic         egress_empty_q;
   fc_release_t  release_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      route_q   <= '0;
-      link_up_q <= 1'b0;
-      hold_q    <= 1'b0;
-      release_q <= '0;
+      route_q        <= '0;
+      link_up_q      <= 1'b0;
+      hold_q         <= 1'b0;
+      egress_empty_q <= 1'b0;
+      release_q      <= '0;
     end else begin
-      route_q   <= route_i;
-      link_up_q <= link_up_i;
-      hold_q    <= cfg_i.contained || cfg_i.link_disable;
-      release_q <= fc_release_i;
+      route_q        <= route_i;
+      link_up_q      <= link_up_i;
+      hold_q         <= cfg_i.contained || cfg_i.link_disable;
+      egress_empty_q <= egress_empty_i;
+      release_q      <= fc_release_i;
     end
   end
 
@@ -143,6 +148,7 @@ module gsw_port
     .link_up_i       (link_up_q),
     .vc1_enable_i    (route_q[PORT_ID].vc1_enable),
     .hold_i          (hold_q),
+    .egress_empty_i  (egress_empty_q),
     .dllp_i          (rx_dllp),
     .tlp_seen_i      (tlp_seen),
     .release_i       (release_q),
@@ -284,6 +290,9 @@ module gsw_port
                                   |-> $onehot({err_o.malformed, err_o.poisoned, err_o.unsupported,
                                                err_o.rx_overflow, err_o.acs_violation,
                                                err_o.unexpected_cpl}))
+  `GSW_ASSERT(port_relink_hold_no_tlp,
+              dl_state == DL_INACTIVE && link_up_q && !egress_empty_q
+              |-> !(phy_tx_o.valid && phy_tx_o.tlp_start))
   `GSW_ASSERT_KNOWN(port_tx_valid_known, phy_tx_o.valid)
   `GSW_ASSERT_KNOWN(port_ing_desc_known, ing_desc_o.valid)
 
