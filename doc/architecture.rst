@@ -197,6 +197,78 @@ the completer ID of a completion, because a completion's requester ID names the
 host that asked for it. Every removal of a posted descriptor advances the
 retired count.
 
+The counts are 12 bits wide and compared modulo their width. Posted requests
+may pass a waiting request without limit, so a candidate whose barrier is met
+takes the present retired count as its barrier in every cycle in which it
+waits, and the gap never wraps. At most 256 posted requests can be ahead of an
+unmet barrier, so a candidate whose barrier lies 1 to 256 ahead of the
+retired count is unmet and every other one is met. An entry that waits behind
+its queue's candidate is not refreshed, and is judged wrongly only if 3,840 or
+more later posted requests retire before it becomes the candidate.
+
+1.5.1 Broadcast Fence
+---------------------
+
+A broadcast from port 0 is queued to the internal function, which queues its
+copies in the internal TLP source. Its copy to port *p* must follow every
+posted request that port 0 queued to *p* on VC0 before the broadcast, and
+precede every one queued after it.
+
+When the broadcast is enqueued, port 0's posted counts on VC0 towards ports 1
+to 7 are written into a count store beside partition 0 (256 entries of 84
+bits), at the broadcast's own header entry. The drain reads them with the
+header and hands them to the internal function, and each copy carries its
+port's count as its barrier. The store cannot overflow, because a broadcast
+holds its header entry until the drain has read it.
+
+A posted request from port 0 records at enqueue, in the barrier field that a
+posted request does not otherwise use, the number of copied broadcasts that
+port 0 enqueued before it. Each port counts the broadcasts settled for it. The
+candidate of port 0's VC0 posted queue to port *p* is shown to the scheduler
+only while that count has reached its tag.
+
+A broadcast that leaves the drain, handed on or discarded, takes one of eight
+entries of a settle table. The entry is settled for port *p* when the
+broadcast was discarded, when its copies were queued without one for *p*,
+when the copy for *p* retires in the read engine, or when *p* leaves
+DL_Active while the copy is still queued. The control slice marks the cycle
+in which the copies of a broadcast are queued, and for each port whether it
+received one. Entries settle out of order across ports, so each port walks the
+table with its own pointer and a stalled partner holds back only its own port.
+With all eight entries in use the drain holds the next broadcast in its
+end-status stage. Nothing that settles an entry waits for the drain.
+
+The events are timed as below.
+
+======================================= ==========================================================
+Event in cycle *n*                      Effect
+======================================= ==========================================================
+Broadcast enqueued                      Counts written, tag counter raised. A write enqueued in
+                                        *n* + 1 or later carries the new tag
+Copies queued by the internal function  Entry marked in *n*. A port without a copy is settled
+                                        when its pointer reaches the entry
+Copy retires in the read engine         Entry settled for the port in *n* + 1, count raised in
+                                        *n* + 2, candidate shown from *n* + 3
+Port leaves DL_Active                   Seen at the same edge as in the internal TLP source, which
+                                        discards the queued copies then
+======================================= ==========================================================
+
+The fence result is registered beside the candidate and computed from the
+candidate of the next cycle and the present count. The count never decreases,
+so a count that is a cycle old can only hold a candidate a cycle longer, and an
+open fence never closes on a candidate that the scheduler may already have
+picked. No path runs from the fence through the candidate select. The fence
+opens when the copy retires rather than when it is issued, so a rewind that
+issues the copy again cannot let a later write pass it. The copy waits only for
+the writes before it, and the writes that the fence holds wait only for the
+copy, so the two never wait on each other for credits. A port that leaves
+DL_Active flushes both.
+
+Assertions check that a fenced candidate is issued only while its fence is
+open, that an open fence stays open, that the control slice queues copies only
+for a broadcast waiting in the table and only to ports in DL_Active, and that
+every retired copy finds its entry.
+
 1.6 Egress Scheduling
 =====================
 
@@ -269,6 +341,13 @@ queue of the port, no record in its read engine, no removal in progress, and no
 entry from the internal TLP source. Containment is released only once it is
 asserted. The output is registered.
 
+The same flag is registered again at the edge of each port slice and gates the
+link control. After LinkUp has fallen, the port stays in DL_Inactive and sends
+no InitFC until LinkUp is high and ``port_empty_o[p]`` is asserted, so a TLP
+queued for the old link is flushed and never sent on the new one. This holds
+for port 0 as well. An assertion in the port checks that no TLP starts while
+the port waits.
+
 1.7 Data Link Layer
 ===================
 
@@ -277,6 +356,12 @@ checked on the first beat, so duplicates and out-of-order TLPs are never
 written to the buffer. While the previous TLP's verdict is still pending, the
 next TLP is checked against the number a pass would give, and it is squashed if
 that verdict turns out bad.
+
+A TLP whose end was received before the link left DL_Init or DL_Active still gets
+its verdict, and it is forwarded if it passes. Such a TLP moves no sequence
+state and schedules no Ack or Nak. The port stays in DL_Inactive for at least 8
+cycles, so these verdicts reach the credit counters before the next FC init. A
+TLP still being received when the link leaves is cut off and discarded.
 
 The transmit DLL stores each TLP in an 8 KiB replay RAM (256 words of 32
 bytes), packed DW by DW so that the RAM holds 1 us of traffic at full rate. A
@@ -291,6 +376,13 @@ completes configuration requests to the bridges, completes non-posted
 Unsupported Requests with status UR, and drops and counts posted ones. The
 internal TLP source queues the completions it generates per destination port and
 presents them to each egress scheduler.
+
+An error of a downstream bridge that triggers its containment is judged in the
+cycle of its trigger by the containment unit, which tells the AER unit of the
+bridge which severities trigger in that cycle. The AER unit then requests no
+ERR_FATAL or ERR_NONFATAL for those errors. A Surprise Down triggers two cycles
+before the AER unit requests its message, so its request is kept apart and
+dropped when that earlier trigger fired.
 
 1.9 RAMs
 ========

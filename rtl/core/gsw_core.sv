@@ -100,6 +100,7 @@ module gsw_core
   fin_query_t     [NUM_ENGINES-1:0] fin_query;
   fin_state_t     [NUM_ENGINES-1:0] fin_state;
   logic           [NUM_ENGINES-1:0] queues_empty;
+  order_cnt_t     [NUM_PORTS-1:0]   fence_cnt;
   order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       enq_cnt;
   order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       ret_cnt;
   logic           [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       id_uniform;
@@ -115,6 +116,7 @@ module gsw_core
     .retire_i    (retire),
     .rewind_i    (rewind),
     .posted_ret_i(posted_ret),
+    .fence_cnt_i (fence_cnt),
     .fin_query_i (fin_query),
     .fin_state_o (fin_state),
     .queues_empty_o(queues_empty),
@@ -310,6 +312,14 @@ module gsw_core
   // --------------------------------------------------------------------------
   localparam int unsigned DRAIN = NUM_PORTS;
 
+  order_cnt_t [NUM_PORTS-1:0] up_posted_cnt;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      up_posted_cnt[port] = enq_cnt[UPSTREAM_PORT][port][0];
+    end
+  end
+
   gsw_int_drain u_drain (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -317,7 +327,8 @@ module gsw_core
     .ret_cnt_i      (engine_ret_cnt[DRAIN]),
     .id_uniform_i   (engine_id_uniform[DRAIN]),
     .id_value_i     (engine_id_value[DRAIN]),
-    .enq_cnt_i      (enq_cnt),
+    .up_posted_cnt_i(up_posted_cnt),
+    .up_enq_i       (enq[UPSTREAM_PORT]),
     .issue_o        (issue[DRAIN]),
     .retire_o       (retire[DRAIN]),
     .posted_ret_o   (posted_ret[DRAIN]),
@@ -331,7 +342,11 @@ module gsw_core
     .discard_o      (discard_req[DRAIN]),
     .discard_ready_i(discard_ready[DRAIN]),
     .int_rx_o       (int_rx_o),
-    .int_rx_ready_i (int_rx_ready_i)
+    .int_rx_ready_i (int_rx_ready_i),
+    .int_tx_i       (int_tx_i),
+    .port_status_i  (port_status_i),
+    .int_tx_pop_i   (int_tx_pop_o),
+    .fence_cnt_o    (fence_cnt)
   );
 
   // The drain reads headers only and walks lists to free them

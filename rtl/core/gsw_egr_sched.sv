@@ -23,7 +23,9 @@ module gsw_egr_sched
   output qm_sel_t                                     issue_o,
 
   // Internal TLP source in slot PORT
-  input  int_tx_t                                     int_tx_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  int_tx_t                                     int_tx_i,  // the copy fields are for the internal drain
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                        int_clear_i,
 
   // Port state and settings

@@ -6,6 +6,8 @@
 
 module gsw_int_drain
   import gsw_pkg::*;
+  import gsw_tlp_pkg::*;
+  import gsw_cfg_pkg::*;
   import gsw_core_pkg::*;
   import gsw_egr_pkg::*;
 (
@@ -17,7 +19,11 @@ module gsw_int_drain
   input  order_cnt_t [NUM_PORTS-1:0][NUM_VCS-1:0]                 ret_cnt_i,
   input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                 id_uniform_i,
   input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][15:0]           id_value_i,
-  input  order_cnt_t [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]  enq_cnt_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Port 0's enqueues and posted counts on VC0, for broadcasts only
+  input  order_cnt_t [NUM_PORTS-1:0]                              up_posted_cnt_i,
+  input  enq_t                                                    up_enq_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output qm_sel_t                                                 issue_o,
   output qm_sel_t                                                 retire_o,
   output posted_ret_t                                             posted_ret_o,
@@ -39,10 +45,22 @@ module gsw_int_drain
 
   // Internal function
   output int_rx_t                                                 int_rx_o,
-  input  logic                                                    int_rx_ready_i
+  input  logic                                                    int_rx_ready_i,
+
+  // Broadcast copies in the internal TLP source, and the fence they open
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the copy fields and the link state are needed
+  input  int_tx_t      [NUM_PORTS-1:0]                            int_tx_i,
+  input  port_status_t [NUM_PORTS-1:0]                            port_status_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic         [NUM_PORTS-1:0]                            int_tx_pop_i,
+  output order_cnt_t   [NUM_PORTS-1:0]                            fence_cnt_o
 );
 
   typedef logic [NUM_SLOTS-1:0][NUM_VCS-1:0][NUM_CLASSES-1:0] queue_mask_t;
+  typedef logic [NUM_PORTS-1:0][ORDER_CNT_W-1:0]               bcast_counts_t;
+
+  localparam logic [NUM_PORTS-1:0] DS_MASK = ~(NUM_PORTS'(1) << UPSTREAM_PORT);
 
   typedef enum logic [2:0] {
     DR_IDLE    = 3'd0,
@@ -166,7 +184,10 @@ module gsw_int_drain
   hdr_idx_t    idx_q;
   int_reason_e reason_q;
   tlp_desc_t   desc_q;
-  logic [NUM_PORTS-1:0][ORDER_CNT_W-1:0] barrier_q;
+  bcast_counts_t barrier_q;
+  bcast_counts_t bcast_counts;
+  logic        is_bcast;
+  logic        settle_full;
   logic [BUF_RD_LATENCY-1:0] hdr_pipe_q;
   fin_query_t  query;
   fin_query_t  query_q;
@@ -270,11 +291,9 @@ module gsw_int_drain
           end
         end
         DR_FIN: begin
-          if (fin_known) begin
-            st_q <= fin_state_i.bad ? DR_DISCARD : DR_PRESENT;
-            for (int port = 0; port < NUM_PORTS; port++) begin
-              barrier_q[port] <= own_q ? enq_cnt_i[src_q][port][desc_q.egr_vc] : '0;
-            end
+          if (fin_known && !(is_bcast && settle_full)) begin
+            st_q      <= fin_state_i.bad ? DR_DISCARD : DR_PRESENT;
+            barrier_q <= is_bcast ? bcast_counts : '0;
           end
         end
         DR_PRESENT: begin
@@ -293,6 +312,203 @@ module gsw_int_drain
       endcase
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Broadcast counts
+  // --------------------------------------------------------------------------
+  // Port 0's posted counts towards each port are stored beside the partition
+  // when a broadcast is enqueued, so its copies wait for exactly the writes
+  // queued before it. The read repeats while the end status is awaited,
+  // because the RAM output is not held.
+  localparam int unsigned COUNTS_W = NUM_PORTS * ORDER_CNT_W;
+
+  logic          bcast_store;
+  bcast_counts_t store_counts;
+
+  assign bcast_store = up_enq_i.valid && (up_enq_i.desc.dest == DEST_W'(INTERNAL_DEST))
+                    && copied_broadcast(up_enq_i.desc);
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      store_counts[port] = DS_MASK[port] ? up_posted_cnt_i[port] : '0;
+    end
+  end
+
+  gsw_ram_1r1w #(
+    .DEPTH(HDR_ENTRIES),
+    .WIDTH(COUNTS_W)
+  ) u_counts (
+    .clk_i    (clk_i),
+    .wr_en_i  (bcast_store),
+    .wr_addr_i(up_enq_i.idx),
+    .wr_data_i(store_counts),
+    .rd_en_i  ((st_q == DR_HDR_RSP) || (st_q == DR_FIN)),
+    .rd_addr_i(idx_q),
+    .rd_data_o(bcast_counts)
+  );
+
+  assign is_bcast = own_q && (src_q == port_id_t'(UPSTREAM_PORT)) && copied_broadcast(desc_q);
+
+  // --------------------------------------------------------------------------
+  // Broadcast settling
+  // --------------------------------------------------------------------------
+  // A broadcast that leaves the drain takes an entry here until it is settled
+  // on every port: discarded, or its copy skipped, sent or flushed. Entries
+  // settle out of order across ports, so each port walks them with its own
+  // pointer and counts the broadcasts settled for it. That count opens port
+  // 0's posted queue to the port (gsw_qm_queues). The drain holds a further
+  // broadcast while every entry is in use.
+  localparam int unsigned SETTLE_DEPTH = 8;
+  localparam int unsigned SETTLE_IDX_W = $clog2(SETTLE_DEPTH);
+  localparam int unsigned SETTLE_PTR_W = SETTLE_IDX_W + 1;
+
+  typedef logic [SETTLE_PTR_W-1:0] settle_ptr_t;
+  typedef logic [SETTLE_IDX_W-1:0] settle_idx_t;
+
+  logic        [SETTLE_DEPTH-1:0]                handed_q;
+  logic        [SETTLE_DEPTH-1:0][NUM_PORTS-1:0] wait_q;
+  settle_ptr_t                                   head_q;
+  settle_ptr_t                                   tail_q;
+  settle_ptr_t [NUM_PORTS-1:0]                   walk_q;
+  order_cnt_t  [NUM_PORTS-1:0]                   settled_q;
+  logic        [NUM_PORTS-1:0]                   down_q;
+  logic                                          settle_alloc;
+
+  assign settle_full  = (tail_q - head_q) == SETTLE_PTR_W'(SETTLE_DEPTH);
+  assign settle_alloc = (st_q == DR_FIN) && fin_known && is_bcast && !settle_full;
+
+  // Same view of the link state as the internal TLP source, which discards
+  // queued copies and skips ports outside DL_Active
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_q <= '1;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        down_q[port] <= port_status_i[port].dl_state != DL_ACTIVE;
+      end
+    end
+  end
+
+  // Oldest entry still waiting for its copies to be queued, and per port the
+  // oldest entry whose copy is queued
+  logic                          copy_settle;
+  logic        [NUM_PORTS-1:0]   copy_pop;
+  logic                          push_hit;
+  settle_idx_t                   push_idx;
+  logic        [NUM_PORTS-1:0]   pop_hit;
+  settle_idx_t [NUM_PORTS-1:0]   pop_idx;
+
+  assign copy_settle = int_tx_i[UPSTREAM_PORT].copy_settle;
+
+  always_comb begin
+    push_hit = 1'b0;
+    push_idx = '0;
+    pop_hit  = '0;
+    pop_idx  = '0;
+    for (int offset = SETTLE_DEPTH - 1; offset >= 0; offset--) begin
+      settle_idx_t entry;
+      entry = head_q[SETTLE_IDX_W-1:0] + SETTLE_IDX_W'(offset);
+      if (handed_q[entry]) begin
+        push_hit = 1'b1;
+        push_idx = entry;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!handed_q[entry] && wait_q[entry][port]) begin
+          pop_hit[port] = 1'b1;
+          pop_idx[port] = entry;
+        end
+      end
+    end
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      copy_pop[port] = int_tx_pop_i[port] && int_tx_i[port].valid
+                    && int_tx_i[port].barrier_valid;
+    end
+  end
+
+  // Entry updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_q <= '0;
+      wait_q   <= '0;
+    end else begin
+      for (int entry = 0; entry < SETTLE_DEPTH; entry++) begin
+        if (settle_alloc && (tail_q[SETTLE_IDX_W-1:0] == SETTLE_IDX_W'(entry))) begin
+          handed_q[entry] <= !fin_state_i.bad;
+          wait_q[entry]   <= fin_state_i.bad ? '0 : DS_MASK;
+        end else if (copy_settle && push_hit && (push_idx == SETTLE_IDX_W'(entry))) begin
+          handed_q[entry] <= 1'b0;
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            wait_q[entry][port] <= DS_MASK[port] && int_tx_i[port].copy_queued;
+          end
+        end else begin
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            if ((copy_pop[port] && (pop_idx[port] == SETTLE_IDX_W'(entry)))
+                || (down_q[port] && !handed_q[entry])) begin
+              wait_q[entry][port] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Walk per port and retirement of entries settled everywhere
+  logic [NUM_PORTS-1:0] walk_step;
+  logic                 head_pass;
+
+  always_comb begin
+    head_pass = head_q != tail_q;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      settle_idx_t entry;
+      entry           = walk_q[port][SETTLE_IDX_W-1:0];
+      walk_step[port] = DS_MASK[port] && (walk_q[port] != tail_q)
+                     && !handed_q[entry] && !wait_q[entry][port];
+      if (DS_MASK[port] && (walk_q[port] == head_q)) begin
+        head_pass = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q    <= '0;
+      tail_q    <= '0;
+      walk_q    <= '0;
+      settled_q <= '0;
+    end else begin
+      if (settle_alloc) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (head_pass) begin
+        head_q <= head_q + 1'b1;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (walk_step[port]) begin
+          walk_q[port]    <= walk_q[port] + 1'b1;
+          settled_q[port] <= settled_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fence_cnt_o = settled_q;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_settle_check
+    if (port != UPSTREAM_PORT) begin : g_down
+      `GSW_ASSERT(copy_pop_expected, !copy_pop[port] || pop_hit[port])
+      `GSW_ASSERT(copy_only_when_up, !(copy_settle && int_tx_i[port].copy_queued && down_q[port]))
+      `GSW_ASSERT(walk_in_range, (walk_q[port] - head_q) <= (tail_q - head_q))
+      `GSW_COVER(copy_flushed, down_q[port] && pop_hit[port])
+    end
+  end
+
+  `GSW_ASSERT(settle_expected, !copy_settle || push_hit)
+  `GSW_ASSERT(settle_no_upstream_copy, !pop_hit[UPSTREAM_PORT])
+  `GSW_ASSERT(settle_in_range, (tail_q - head_q) <= SETTLE_PTR_W'(SETTLE_DEPTH))
+  `GSW_ASSERT(settle_free_entry_idle, !settle_alloc
+              || (!handed_q[tail_q[SETTLE_IDX_W-1:0]] && (wait_q[tail_q[SETTLE_IDX_W-1:0]] == '0)))
+  `GSW_COVER(settle_full_hold, (st_q == DR_FIN) && fin_known && is_bcast && settle_full)
 
   `GSW_ASSERT(issue_from_candidate, !issuing || cand_i[pick.src][pick.vc][pick.cls].valid)
   `GSW_ASSERT(int_rx_held,

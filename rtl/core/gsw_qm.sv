@@ -22,6 +22,7 @@ module gsw_qm
   input  qm_sel_t        [NUM_ENGINES-1:0]                          retire_i,
   input  qm_rewind_t     [NUM_ENGINES-1:0]                          rewind_i,
   input  posted_ret_t    [NUM_ENGINES-1:0]                          posted_ret_i,
+  input  order_cnt_t     [NUM_PORTS-1:0]                            fence_cnt_i,
   input  fin_query_t     [NUM_ENGINES-1:0]                          fin_query_i,
   output fin_state_t     [NUM_ENGINES-1:0]                          fin_state_o,
   output logic           [NUM_ENGINES-1:0]                          queues_empty_o,
@@ -61,6 +62,21 @@ module gsw_qm
   qm_entry_t   [NUM_ENGINES-1:0]                fetch_data;
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
+    order_cnt_t fence_cnt;
+    order_cnt_t [NUM_PORTS-1:0][NUM_VCS-1:0] engine_ret_cnt;
+
+    for (genvar src = 0; src < NUM_PORTS; src++) begin : g_ret
+      for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+        assign engine_ret_cnt[src][vc] = ret_cnt_o[src][engine][vc];
+      end
+    end
+
+    if (engine < NUM_PORTS) begin : g_port
+      assign fence_cnt = fence_cnt_i[engine];
+    end else begin : g_drain
+      assign fence_cnt = '0;
+    end
+
     gsw_qm_queues #(
       .ENGINE(engine)
     ) u_queues (
@@ -76,6 +92,8 @@ module gsw_qm
       .issue_i      (issue_i[engine]),
       .retire_i     (retire_i[engine]),
       .rewind_i     (rewind_i[engine]),
+      .ret_cnt_i    (engine_ret_cnt),
+      .fence_cnt_i  (fence_cnt),
       .empty_o      (queues_empty_o[engine])
     );
   end

@@ -6,6 +6,7 @@
 
 module gsw_qm_order
   import gsw_pkg::*;
+  import gsw_tlp_pkg::*;
   import gsw_core_pkg::*;
   import gsw_egr_pkg::*;
 (
@@ -34,6 +35,22 @@ module gsw_qm_order
   logic       [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]        uniform_q;
   logic       [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0][15:0]  id_q;
 
+  // Broadcasts from port 0 that will be copied downstream
+  order_cnt_t bcast_enq_q;
+  logic       bcast_enq;
+
+  assign bcast_enq = enq_i[UPSTREAM_PORT].valid
+                  && (enq_i[UPSTREAM_PORT].desc.dest == DEST_W'(INTERNAL_DEST))
+                  && copied_broadcast(enq_i[UPSTREAM_PORT].desc);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bcast_enq_q <= '0;
+    end else if (bcast_enq) begin
+      bcast_enq_q <= bcast_enq_q + 1'b1;
+    end
+  end
+
   for (genvar src = 0; src < NUM_PORTS; src++) begin : g_src
     dest_id_t enq_dest;
     vc_id_t   enq_vc;
@@ -43,7 +60,14 @@ module gsw_qm_order
     assign enq_vc     = enq_i[src].desc.egr_vc;
     assign enq_posted = enq_i[src].valid && (enq_i[src].desc.cls == CLASS_P);
 
-    assign enq_barrier_o[src] = enq_cnt_q[src][enq_dest][enq_vc];
+    // A posted request from port 0 records the broadcasts enqueued before it,
+    // which fence it at its egress; every other request records posted ones
+    if (src == UPSTREAM_PORT) begin : g_bcast_tag
+      assign enq_barrier_o[src] = (enq_i[src].desc.cls == CLASS_P)
+                                  ? bcast_enq_q : enq_cnt_q[src][enq_dest][enq_vc];
+    end else begin : g_posted_tag
+      assign enq_barrier_o[src] = enq_cnt_q[src][enq_dest][enq_vc];
+    end
 
     for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_dest
       for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc

@@ -30,6 +30,14 @@ module gsw_qm_queues
   input  qm_sel_t                         retire_i,
   input  qm_rewind_t                      rewind_i,
 
+  // Posted requests retired towards this engine, per source and VC
+  input  order_cnt_t  [NUM_PORTS-1:0][NUM_VCS-1:0] ret_cnt_i,
+
+  // Broadcasts settled for this port, which open port 0's posted queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  order_cnt_t                      fence_cnt_i,  // unused by port 0 and the drain
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // No entry in any queue of this engine
   output logic                            empty_o
 );
@@ -42,6 +50,11 @@ module gsw_qm_queues
   } cand_state_e;
 
   typedef logic [QUEUE_W-1:0] queue_idx_t;
+
+  // Port 0's posted queue on VC0, held behind broadcast copies
+  localparam int unsigned FENCE_VC    = 0;
+  localparam int unsigned FENCE_QUEUE = (UPSTREAM_PORT * NUM_VCS + FENCE_VC) * NUM_CLASSES
+                                        + int'(CLASS_P);
 
   function automatic queue_idx_t queue_of(port_id_t src, vc_id_t vc, tlp_class_e cls);
     return QUEUE_W'((int'(src) * NUM_VCS + int'(vc)) * NUM_CLASSES + int'(cls));
@@ -217,6 +230,19 @@ module gsw_qm_queues
     assign succ_follows         = count_q[queue] > QCOUNT_W'(issued_q[queue]) + 1'b1;
     assign issue_follows[queue] = do_issue && succ_follows;
 
+    // A waiting candidate whose barrier is met takes the retired count as its
+    // barrier, so that later posted requests passing it never wrap the gap.
+    // At most HDR_ENTRIES posted requests can be ahead of an unmet one.
+    localparam int unsigned VC  = (queue / NUM_CLASSES) % NUM_VCS;
+    localparam int unsigned CLS = queue % NUM_CLASSES;
+
+    order_cnt_t ahead;
+    logic       refresh;
+
+    assign ahead   = cand_q[queue].barrier - ret_cnt_i[SRC][VC];
+    assign refresh = (CLS != int'(CLASS_P)) && (state_q[queue] == CAND_VALID)
+                  && ((ahead == '0) || (ahead > ORDER_CNT_W'(HDR_ENTRIES)));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[queue]  <= '0;
@@ -256,12 +282,60 @@ module gsw_qm_queues
         end else if (do_enq && (state_q[queue] == CAND_NONE)) begin
           state_q[queue] <= CAND_VALID;
           cand_q[queue]  <= enq_entry[SRC];
+        end else if (refresh) begin
+          cand_q[queue].barrier <= ret_cnt_i[SRC][VC];
         end
       end
     end
 
+    // Broadcast fence
+    logic fence_open;
+
+    if ((ENGINE != UPSTREAM_PORT) && (ENGINE < NUM_PORTS) && (queue == FENCE_QUEUE))
+    begin : g_fence
+      order_cnt_t next_tag;
+      order_cnt_t fence_gap;
+      logic       fence_open_q;
+
+      // Tag of the candidate of the next cycle, in the priority of the update above
+      always_comb begin
+        next_tag = cand_q[queue].barrier;
+        if (do_rewind) begin
+          next_tag = rewind_i.entry.barrier;
+        end else if (do_issue) begin
+          next_tag = enq_entry[SRC].barrier;
+        end else if (do_rsp && (state_q[queue] == CAND_WAIT)) begin
+          next_tag = fetch_data_i.barrier;
+        end else if (do_enq && (state_q[queue] == CAND_NONE)) begin
+          next_tag = enq_entry[SRC].barrier;
+        end
+      end
+
+      // The count is taken a cycle early, which can only hold the fence a
+      // cycle longer, because it never decreases
+      assign fence_gap = fence_cnt_i - next_tag;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          fence_open_q <= 1'b0;
+        end else begin
+          fence_open_q <= !fence_gap[ORDER_CNT_W-1];
+        end
+      end
+
+      assign fence_open = fence_open_q;
+
+      `GSW_ASSERT(fence_open_at_issue, !do_issue || fence_open_q)
+      `GSW_ASSERT(fence_stays_open,
+                  fence_open_q && (state_q[queue] == CAND_VALID) && !do_issue && !do_rewind
+                  |=> fence_open_q)
+      `GSW_COVER(fence_holds, (state_q[queue] == CAND_VALID) && !fence_open_q)
+    end else begin : g_no_fence
+      assign fence_open = 1'b1;
+    end
+
     assign cand_o[SRC][(queue / NUM_CLASSES) % NUM_VCS][queue % NUM_CLASSES].valid =
-        state_q[queue] == CAND_VALID;
+        (state_q[queue] == CAND_VALID) && fence_open;
     assign cand_o[SRC][(queue / NUM_CLASSES) % NUM_VCS][queue % NUM_CLASSES].entry =
         cand_q[queue];
 

@@ -26,6 +26,11 @@ module gsw_aer
   // Events
   input  port_err_t   port_err_i,
   input  logic        dpc_cor_i,
+
+  // Severities whose errors of this cycle trigger containment, and whether
+  // the Surprise Down of two cycles ago did
+  input  logic [2:0]  dpc_trigger_i,
+  input  logic        dpc_surprise_i,
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the reporting enables matter here.
   input  bridge_ctl_t ctl_i,
@@ -331,28 +336,46 @@ module gsw_aer
   logic       uncor_fatal_q;
   logic       uncor_nonfatal_q;
 
+  // Surprise Down triggers on its own, two cycles before the other errors,
+  // so its message request is kept apart and judged by that earlier trigger
+  err_bits_t  other_errors;
+  logic [2:0] surprise_d;
+  logic [2:0] surprise_q;
+
+  assign other_errors = ~(err_bits_t'(1) << UNC_SURPRISE_DOWN);
+
   always_comb begin
     report_d               = '0;
     report_d[SEV_COR]      = ctl_i.cor_en
                              && (|cor_unmasked || event_q.dpc_cor
                                  || (any_advisory && !regs_q.cor_mask[COR_ADVISORY]));
-    report_d[SEV_NONFATAL] = (ctl_i.nonfatal_en || ctl_i.serr_en) && |(nonfatal & reportable);
-    report_d[SEV_FATAL]    = (ctl_i.fatal_en || ctl_i.serr_en) && |(fatal & reportable);
+    report_d[SEV_NONFATAL] = (ctl_i.nonfatal_en || ctl_i.serr_en)
+                             && |(nonfatal & reportable & other_errors);
+    report_d[SEV_FATAL]    = (ctl_i.fatal_en || ctl_i.serr_en)
+                             && |(fatal & reportable & other_errors);
+
+    surprise_d               = '0;
+    surprise_d[SEV_NONFATAL] = (ctl_i.nonfatal_en || ctl_i.serr_en)
+                               && nonfatal[UNC_SURPRISE_DOWN];
+    surprise_d[SEV_FATAL]    = (ctl_i.fatal_en || ctl_i.serr_en) && fatal[UNC_SURPRISE_DOWN];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_q         <= '0;
+      surprise_q       <= '0;
       uncor_fatal_q    <= 1'b0;
       uncor_nonfatal_q <= 1'b0;
     end else begin
       report_q         <= report_d;
-      uncor_fatal_q    <= |fatal;
-      uncor_nonfatal_q <= |nonfatal;
+      surprise_q       <= surprise_d;
+      uncor_fatal_q    <= |(fatal & other_errors);
+      uncor_nonfatal_q <= |(nonfatal & other_errors);
     end
   end
 
-  assign report_o         = report_q;
+  // An error that triggers containment is reported by the trigger alone
+  assign report_o = (report_q & ~dpc_trigger_i) | (dpc_surprise_i ? '0 : surprise_q);
   assign uncor_fatal_o    = uncor_fatal_q;
   assign uncor_nonfatal_o = uncor_nonfatal_q;
 
@@ -365,7 +388,10 @@ module gsw_aer
   `GSW_ASSERT(aer_one_header_error, $onehot0(event_q.unc & UNC_WITH_HEADER))
   `GSW_ASSERT(aer_no_upstream_surprise, DOWNSTREAM || !regs_q.unc_status[UNC_SURPRISE_DOWN])
   `GSW_ASSERT(aer_pointer_follows_error, take_pointer |=> regs_q.unc_status[regs_q.first_error])
+  `GSW_ASSERT(aer_no_cor_suppress, !dpc_trigger_i[SEV_COR])
   `GSW_COVER(aer_pointer_held, !pointer_free && |unmasked)
   `GSW_COVER(aer_advisory, any_advisory)
+  `GSW_COVER(aer_report_suppressed, |(report_q & dpc_trigger_i))
+  `GSW_COVER(aer_surprise_suppressed, |surprise_q && dpc_surprise_i)
 
 endmodule

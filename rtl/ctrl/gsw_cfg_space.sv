@@ -196,21 +196,6 @@ module gsw_cfg_space
     return value;
   endfunction
 
-  // Bits written as 1 by either write, for RW1C fields
-  function automatic logic [31:0] ones_written(input cfg_addr_t addr,
-                                               input cfg_wr_t   first,
-                                               input cfg_wr_t   last);
-    logic [31:0] ones;
-    ones = '0;
-    if (first.valid && first.addr == addr) begin
-      ones |= merge_bytes('0, first.be, first.data);
-    end
-    if (last.valid && last.addr == addr) begin
-      ones |= merge_bytes('0, last.be, last.data);
-    end
-    return ones;
-  endfunction
-
   // Each merged image feeds only its writable fields, and the other bits are
   // read-only and left unconnected on purpose.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -117,6 +117,8 @@ module gsw_ctrl
   logic        [DROP_W-1:0]          int_copy_drop;
   logic        [DROP_W-1:0]          int_up_drop;
   int_event_t                        engine_event;
+  int_tx_t     [NUM_PORTS-1:0]       int_tx_gen;
+  logic                              copy_settle;
   int_event_t                        int_event;
 
   err_msg_t                          err_msg;
@@ -126,6 +128,8 @@ module gsw_ctrl
   logic        [NUM_PORTS-1:0][2:0]  err_report;
   logic        [NUM_PORTS-1:0]       dpc_err_cor;
   logic        [NUM_PORTS-1:0]       dpc_msg_trigger;
+  logic        [NUM_PORTS-1:0][2:0]  dpc_own_trigger;
+  logic        [NUM_PORTS-1:0]       dpc_surprise_trigger;
   logic        [NUM_PORTS-1:0][NUM_IRQ_SOURCES-1:0] irq;
   logic        [NUM_PORTS-1:0]       bridge_intx;
   logic        [NUM_PORTS-1:0]       intx_clear;
@@ -236,6 +240,8 @@ module gsw_ctrl
       .rd_o            (aer_rd),
       .port_err_i      (port_err_i[b]),
       .dpc_cor_i       (dpc_err_cor[b]),
+      .dpc_trigger_i   (dpc_own_trigger[b]),
+      .dpc_surprise_i  (dpc_surprise_trigger[b]),
       .ctl_i           (bridge_ctl[b]),
       .report_o        (err_report[b]),
       .uncor_fatal_o   (uncor_fatal[b]),
@@ -267,6 +273,8 @@ module gsw_ctrl
       assign cpl_abort[b]       = 1'b0;
       assign dpc_err_cor[b]     = 1'b0;
       assign dpc_msg_trigger[b] = 1'b0;
+      assign dpc_own_trigger[b] = '0;
+      assign dpc_surprise_trigger[b] = 1'b0;
       assign slot_hold[b]       = 1'b0;
       assign irq[b]             = '0;
     end else begin : g_downstream
@@ -307,7 +315,9 @@ module gsw_ctrl
         .cpl_abort_o     (cpl_abort[b]),
         .irq_o           (irq[b][IRQ_DPC]),
         .err_cor_o       (dpc_err_cor[b]),
-        .msg_trigger_o   (dpc_msg_trigger[b])
+        .msg_trigger_o   (dpc_msg_trigger[b]),
+        .own_trigger_o   (dpc_own_trigger[b]),
+        .surprise_trigger_o(dpc_surprise_trigger[b])
       );
 
       gsw_hotplug #(
@@ -421,12 +431,24 @@ module gsw_ctrl
     .up_req_i            (up_req),
     .up_ready_o          (up_ready),
     .port_status_i       (port_status_i),
-    .int_tx_o            (int_tx_o),
+    .int_tx_o            (int_tx_gen),
     .int_tx_pop_i        (int_tx_pop_i),
     .cpl_drop_o          (int_drop),
     .copy_drop_o         (int_copy_drop),
     .up_drop_o           (int_up_drop)
   );
+
+  // The buffer slice fences port 0's later writes until each copy is settled
+  assign copy_settle = int_push_barrier_valid
+                       && ((int_push != '0) || (engine_event.bcast_skip != '0));
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int_tx_o[p]             = int_tx_gen[p];
+      int_tx_o[p].copy_settle = copy_settle;
+      int_tx_o[p].copy_queued = int_push[p] && int_push_barrier_valid;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Management

@@ -40,6 +40,11 @@ module gsw_dpc
   output logic         irq_o,
   output logic         err_cor_o,
 
+  // Severities whose own errors trigger now, and a Surprise Down that
+  // triggered two cycles ago, so that the AER sends no message for them
+  output logic [2:0]   own_trigger_o,
+  output logic         surprise_trigger_o,
+
   // The received message of this cycle triggers, so it is not forwarded
   output logic         msg_trigger_o
 );
@@ -173,6 +178,28 @@ module gsw_dpc
 
   assign msg_trigger_o = trigger && !own_trigger;
 
+  // Each error is judged alone at its own trigger
+  logic       surprise_trigger;
+  logic [1:0] surprise_trigger_q;
+
+  assign surprise_trigger = !contained_q && fatal_en && surprise_down_i;
+
+  always_comb begin
+    own_trigger_o               = '0;
+    own_trigger_o[SEV_FATAL]    = !contained_q && fatal_en;
+    own_trigger_o[SEV_NONFATAL] = !contained_q && nonfatal_en;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      surprise_trigger_q <= '0;
+    end else begin
+      surprise_trigger_q <= {surprise_trigger_q[0], surprise_trigger};
+    end
+  end
+
+  assign surprise_trigger_o = surprise_trigger_q[1];
+
   always_comb begin
     if (own_trigger) begin
       trigger_reason = REASON_UNCOR;
@@ -255,5 +282,7 @@ module gsw_dpc
   `GSW_ASSERT(dpc_reason_defined, sts_q.reason != 2'b11)
   `GSW_COVER(dpc_release_waits, contained_q && !sts_q.trigger && !port_empty_i)
   `GSW_COVER(dpc_error_while_contained, contained_q && own_trigger)
+  `GSW_COVER(dpc_surprise_trigger, surprise_trigger)
+  `GSW_ASSERT(dpc_surprise_contains, surprise_trigger |=> contained_q)
 
 endmodule

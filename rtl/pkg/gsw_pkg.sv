@@ -223,11 +223,15 @@ package gsw_pkg;
     logic [NUM_PORTS-1:0][ORDER_CNT_W-1:0] bcast_barrier;
   } int_rx_t;
 
+  // copy_settle marks the cycle in which the copies of a broadcast are queued
+  // (the same on every port), copy_queued whether this port received one
   typedef struct packed {
     logic       valid;
     tlp_desc_t  desc;
     logic       barrier_valid;
     order_cnt_t barrier;
+    logic       copy_settle;
+    logic       copy_queued;
   } int_tx_t;
 
   // --------------------------------------------------------------------------

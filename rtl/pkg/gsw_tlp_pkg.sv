@@ -118,6 +118,19 @@ package gsw_tlp_pkg;
     return tlp_type == TYPE_FETCHADD || tlp_type == TYPE_SWAP || tlp_type == TYPE_CAS;
   endfunction
 
+  // Broadcast from port 0 that the internal function copies downstream:
+  // PME_Turn_Off, Unlock or vendor-defined, on TC0 and without data
+  function automatic logic copied_broadcast(input tlp_desc_t desc);
+    hdr_dw0_t   dw0;
+    logic [7:0] code;
+    dw0  = hdr_dw0_t'(desc.dws[0]);
+    code = desc.dws[1][7:0];
+    return desc.cls == CLASS_P && !desc.acs_abort
+           && type_is_msg(dw0.tlp_type) && dw0.tlp_type[2:0] == MSG_ROUTE_BCAST
+           && !fmt_has_data(dw0.fmt) && dw0.tc == 3'd0
+           && (code == 8'h00 || code == 8'h19 || code == 8'h7E || code == 8'h7F);
+  endfunction
+
   // Flow control class of a TLP
   function automatic tlp_class_e tlp_class(input logic [2:0] fmt, input logic [4:0] tlp_type);
     if (type_is_cpl(tlp_type)) begin
