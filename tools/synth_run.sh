@@ -31,50 +31,13 @@ set top      $top
 set out      $out
 set filelist $filelist
 
-# File list reader: -F nests relative to the list, +incdir+ adds a folder
-set sources  {}
-set includes {}
-proc read_list {path} {
-  global sources includes
-  set base [file dirname \$path]
-  set chan [open \$path r]
-  set words {}
-  foreach line [split [read \$chan] "\n"] {
-    regsub {//.*\$} \$line {} line
-    regsub {#.*\$} \$line {} line
-    lappend words {*}\$line
-  }
-  close \$chan
-  for {set i 0} {\$i < [llength \$words]} {incr i} {
-    set word [lindex \$words \$i]
-    if {\$word eq "-F" || \$word eq "-f"} {
-      incr i
-      read_list [file join \$base [lindex \$words \$i]]
-    } elseif {[string match "+incdir+*" \$word]} {
-      foreach dir [lrange [split \$word +] 2 end] {
-        if {\$dir ne ""} { lappend includes [file join \$base \$dir] }
-      }
-    } else {
-      lappend sources [file join \$base \$word]
-    }
-  }
-}
-read_list \$filelist
-
-set_thread_count $SYNTH_THREADS
-
-# Libraries: standard cells first for their units, macros last
-read_liberty -dont_use {$SYNTH_DONT_USE} {$SYNTH_LIBS $SYNTH_MACRO_LIBS}
-foreach lef {$SYNTH_LEFS} {
-  if {[string match "*tech*" \$lef]} { read_lef -tech \$lef } else { read_lef -library \$lef }
-}
-
-set rtl_options [list -top \$top]
-foreach dir \$includes { lappend rtl_options -include \$dir }
-foreach define {$SYNTH_DEFINES} { lappend rtl_options -define \$define }
-read_rtl {*}\$rtl_options \$sources
-set_design_rules -same_polarity
-link_design \$top
+set threads  $SYNTH_THREADS
+set dont_use {$SYNTH_DONT_USE}
+set libs     {$SYNTH_LIBS $SYNTH_MACRO_LIBS}
+set lefs     {$SYNTH_LEFS}
+set defines  {$SYNTH_DEFINES}
+set params   {}
+source $(dirname "$(realpath "$0")")/read_design.tcl
 
 read_sdc $sdc
 
