@@ -1,0 +1,8 @@
+# ============================================================================
+# reset_timing.tcl : time reset recovery and removal after placement
+# ============================================================================
+
+# The reset net has been buffered by the placement repair, so its recovery
+# and removal checks are timed from clock tree synthesis on. The constraints
+# written by this step carry the change into routing and the final reports.
+unset_path_exceptions -from [get_ports rst_ni] -to [all_registers -async_pins]
