@@ -1,0 +1,27 @@
+# ============================================================================
+# buf_free.sby : a cell is never handed out twice and cells are conserved
+# ============================================================================
+# Bank 0 of 512 rows, two return ports. The other banks are copies of one
+# generate body. Full proof by k-induction.
+
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -I . gsw_pkg.sv gsw_core_pkg.sv gsw_buf_pkg.sv gsw_buf_first.sv gsw_buf_free.sv gsw_buf_free_props.sv gsw_fv_buf_free.sv --top gsw_fv_buf_free -G BANK=0
+prep -top gsw_fv_buf_free
+
+[files]
+../../rtl/include/gsw_assert.svh
+gsw_fv.svh
+../../rtl/pkg/gsw_pkg.sv
+../../rtl/pkg/gsw_core_pkg.sv
+../../rtl/core/gsw_buf_pkg.sv
+../../rtl/core/gsw_buf_first.sv
+../../rtl/core/gsw_buf_free.sv
+gsw_buf_free_props.sv
+gsw_fv_buf_free.sv

@@ -1,0 +1,209 @@
+// ============================================================================
+// gsw_fc_gate_props.sv : transmit credit gate properties
+// ============================================================================
+
+`include "gsw_fv.svh"
+
+module gsw_fc_gate_props
+  import gsw_pkg::*;
+  import gsw_egr_pkg::*;
+(
+  input logic                                                clk_i,
+  input logic                                                rst_ni,
+  input fc_limit_t                                           limit_i,
+  input logic                                                check_valid_i,
+  input vc_id_t                                              check_vc_i,
+  input tlp_class_e                                          check_cls_i,
+  input tlp_credit_t                                         check_data_i,
+  input logic                                                fwd_i,
+  input tlp_credit_t                                         fwd_data_i,
+  input logic                                                check_ok_o,
+  input logic                                                consume_i,
+  input vc_id_t                                              consume_vc_i,
+  input tlp_class_e                                          consume_cls_i,
+  input tlp_credit_t                                         consume_data_i,
+  input logic [NUM_VCS-1:0]                                  epoch_o,
+  input credit_ret_t                                         ret_i
+);
+
+  localparam int unsigned HDR_HALF  = 1 << (HDR_CREDIT_W - 1);
+  localparam int unsigned DATA_HALF = 1 << (DATA_CREDIT_W - 1);
+
+  // Wide enough to add a need to a room without wrapping
+  localparam int unsigned HDR_SUM_W  = HDR_CREDIT_W + 1;
+  localparam int unsigned DATA_SUM_W = DATA_CREDIT_W + 1;
+
+  // --------------------------------------------------------------------------
+  // Check of the cycle before
+  // --------------------------------------------------------------------------
+  logic        checked_q;
+  vc_id_t      checked_vc_q;
+  tlp_class_e  checked_cls_q;
+  tlp_credit_t checked_data_q;
+  logic [NUM_VCS-1:0] ready_q;
+  logic [NUM_VCS-1:0] epoch_q;
+  fc_limit_t   limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checked_q      <= 1'b0;
+      checked_vc_q   <= '0;
+      checked_cls_q  <= CLASS_P;
+      checked_data_q <= '0;
+      ready_q        <= '0;
+      epoch_q        <= '0;
+      limit_q        <= '0;
+    end else begin
+      checked_q      <= check_ok_o;
+      checked_vc_q   <= check_vc_i;
+      checked_cls_q  <= check_cls_i;
+      checked_data_q <= check_data_i;
+      ready_q        <= limit_i.vc_ready;
+      epoch_q        <= epoch_q ^ (ready_q & ~limit_i.vc_ready);
+      limit_q        <= limit_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Interface rules
+  // --------------------------------------------------------------------------
+  // A consume follows a passed check by one cycle, and a consume of the
+  // checked VC and class is forwarded to the check
+  `GSW_FV_ASSUME(consume_after_check,
+                 !consume_i || (checked_q && (consume_vc_i == checked_vc_q)
+                                && (consume_cls_i == checked_cls_q)
+                                && (consume_data_i == checked_data_q)))
+  `GSW_FV_ASSUME(consume_forwarded,
+                 !(check_valid_i && consume_i && (consume_vc_i == check_vc_i)
+                   && (consume_cls_i == check_cls_i))
+                 || (fwd_i && (fwd_data_i == consume_data_i)))
+  `GSW_FV_ASSUME(consume_on_ready, !consume_i || limit_i.vc_ready[consume_vc_i])
+
+  `GSW_FV_ASSERT(epoch_follows_link, epoch_o == epoch_q)
+  `GSW_FV_ASSERT(check_needs_valid, check_valid_i || !check_ok_o)
+
+  // --------------------------------------------------------------------------
+  // Credits Consumed per VC and type
+  // --------------------------------------------------------------------------
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+    for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_cls
+      hdr_credit_t  hdr_used_q;
+      data_credit_t data_used_q;
+      logic         take;
+      logic         give;
+      logic         checked;
+      logic         hdr_inf;
+      logic         data_inf;
+      hdr_credit_t  hdr_limit;
+      data_credit_t data_limit;
+
+      assign take     = consume_i && (consume_vc_i == VC_W'(vc))
+                     && (consume_cls_i == tlp_class_e'(cls));
+      assign give     = ret_i.valid && (ret_i.vc == VC_W'(vc))
+                     && (ret_i.cls == tlp_class_e'(cls)) && (ret_i.epoch == epoch_q[vc]);
+      assign checked  = check_valid_i && (check_vc_i == VC_W'(vc))
+                     && (check_cls_i == tlp_class_e'(cls));
+      assign hdr_inf    = limit_i.hdr_infinite[vc][cls];
+      assign data_inf   = limit_i.data_infinite[vc][cls];
+      assign hdr_limit  = limit_i.hdr_limit[vc][cls];
+      assign data_limit = limit_i.data_limit[vc][cls];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          hdr_used_q  <= '0;
+          data_used_q <= '0;
+        end else if (!limit_i.vc_ready[vc]) begin
+          hdr_used_q  <= '0;
+          data_used_q <= '0;
+        end else begin
+          hdr_used_q  <= hdr_used_q + HDR_CREDIT_W'(take) - HDR_CREDIT_W'(give);
+          data_used_q <= data_used_q
+                       + (take ? DATA_CREDIT_W'(consume_data_i) : '0)
+                       - (give ? DATA_CREDIT_W'(ret_i.data_credits) : '0);
+        end
+      end
+
+      // The partner advertises at most half the field ahead of what was
+      // sent, and a Credit Limit only moves forward while the VC is up.
+      // Forward is judged in wide arithmetic from the room of the cycle
+      // before and what was taken and given since, because a modulo step of
+      // exactly half the field is ambiguous. Infinite credits hold for the
+      // whole life of the link.
+      logic                  live;
+      logic [HDR_SUM_W-1:0]  hdr_room;
+      logic [DATA_SUM_W-1:0] data_room;
+      logic [HDR_SUM_W-1:0]  hdr_room_q;
+      logic [DATA_SUM_W-1:0] data_room_q;
+      logic                  hdr_take_q;
+      logic                  hdr_give_q;
+      tlp_credit_t           data_take_q;
+      tlp_credit_t           data_give_q;
+
+      assign live      = limit_i.vc_ready[vc] && ready_q[vc];
+      assign hdr_room  = HDR_SUM_W'(HDR_CREDIT_W'(hdr_limit - hdr_used_q));
+      assign data_room = DATA_SUM_W'(DATA_CREDIT_W'(data_limit - data_used_q));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          hdr_room_q  <= '0;
+          data_room_q <= '0;
+          hdr_take_q  <= 1'b0;
+          hdr_give_q  <= 1'b0;
+          data_take_q <= '0;
+          data_give_q <= '0;
+        end else begin
+          hdr_room_q  <= hdr_room;
+          data_room_q <= data_room;
+          hdr_take_q  <= take;
+          hdr_give_q  <= give;
+          data_take_q <= take ? consume_data_i : '0;
+          data_give_q <= give ? ret_i.data_credits : '0;
+        end
+      end
+
+      `GSW_FV_ASSUME(hdr_limit_in_window,
+                     !limit_i.vc_ready[vc] || hdr_inf || (hdr_room <= HDR_SUM_W'(HDR_HALF)))
+      `GSW_FV_ASSUME(data_limit_in_window,
+                     !limit_i.vc_ready[vc] || data_inf || (data_room <= DATA_SUM_W'(DATA_HALF)))
+      `GSW_FV_ASSUME(hdr_limit_forward,
+                     !live || hdr_inf
+                     || ((hdr_room + HDR_SUM_W'(hdr_take_q)) >= (hdr_room_q + HDR_SUM_W'(hdr_give_q))))
+      `GSW_FV_ASSUME(data_limit_forward,
+                     !live || data_inf
+                     || ((data_room + DATA_SUM_W'(data_take_q))
+                         >= (data_room_q + DATA_SUM_W'(data_give_q))))
+      `GSW_FV_ASSUME(infinite_stable,
+                     !live || ((hdr_inf == limit_q.hdr_infinite[vc][cls])
+                               && (data_inf == limit_q.data_infinite[vc][cls])))
+
+      // Never beyond the Credit Limit: (CL - (CC + need)) mod 2**n <= 2**(n-1)
+      `GSW_FV_ASSERT(hdr_within_limit,
+                     !take || hdr_inf
+                     || (HDR_CREDIT_W'(hdr_limit - (hdr_used_q + 1'b1))
+                         <= HDR_CREDIT_W'(HDR_HALF)))
+      `GSW_FV_ASSERT(data_within_limit,
+                     !take || data_inf || (consume_data_i == '0)
+                     || (DATA_CREDIT_W'(data_limit - (data_used_q + DATA_CREDIT_W'(consume_data_i)))
+                         <= DATA_CREDIT_W'(DATA_HALF)))
+
+      // A check passes exactly when the credits are there, counted in wide
+      // arithmetic from the room left, with the forwarded consume
+      logic [HDR_SUM_W-1:0]  hdr_need;
+      logic [DATA_SUM_W-1:0] data_need;
+      logic                  hdr_fits;
+      logic                  data_fits;
+
+      assign hdr_need  = HDR_SUM_W'(1) + HDR_SUM_W'(fwd_i);
+      assign data_need = DATA_SUM_W'(check_data_i) + (fwd_i ? DATA_SUM_W'(fwd_data_i) : '0);
+      assign hdr_fits  = hdr_inf || (hdr_need <= hdr_room);
+      assign data_fits = data_inf || (check_data_i == '0) || (data_need <= data_room);
+
+      `GSW_FV_ASSERT(check_exact,
+                     !checked || (check_ok_o == (limit_i.vc_ready[vc] && hdr_fits && data_fits)))
+      `GSW_FV_ASSERT(infinite_honoured,
+                     !(checked && limit_i.vc_ready[vc] && hdr_inf && (data_inf || check_data_i == '0))
+                     || check_ok_o)
+    end
+  end
+
+endmodule

@@ -1,0 +1,93 @@
+// ============================================================================
+// gsw_fv_bind.sv : proof properties bound into the design for simulation
+// ============================================================================
+
+bind gsw_fifo gsw_fifo_props #(
+  .DEPTH(DEPTH),
+  .WIDTH($bits(T))
+) u_fifo_props (
+  .clk_i  (clk_i),
+  .rst_ni (rst_ni),
+  .flush_i(flush_i),
+  .push_i (push_i),
+  .data_i (data_i),
+  .full_o (full_o),
+  .pop_i  (pop_i),
+  .data_o (data_o),
+  .empty_o(empty_o),
+  .count_o(count_o)
+);
+
+bind gsw_rr_arb gsw_rr_arb_props #(
+  .N       (N),
+  .WEIGHT_W(0)
+) u_arb_props (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .req_i      (req_i),
+  .advance_i  (advance_i),
+  .gnt_o      (gnt_o),
+  .gnt_idx_o  (gnt_idx_o),
+  .gnt_valid_o(gnt_valid_o)
+);
+
+bind gsw_wrr_arb gsw_rr_arb_props #(
+  .N       (N),
+  .WEIGHT_W(WEIGHT_W)
+) u_arb_props (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .req_i      (req_i),
+  .advance_i  (advance_i),
+  .gnt_o      (gnt_o),
+  .gnt_idx_o  (gnt_idx_o),
+  .gnt_valid_o(gnt_valid_o)
+);
+
+bind gsw_fc_gate gsw_fc_gate_props u_gate_props (
+  .clk_i         (clk_i),
+  .rst_ni        (rst_ni),
+  .limit_i       (limit_i),
+  .check_valid_i (check_valid_i),
+  .check_vc_i    (check_vc_i),
+  .check_cls_i   (check_cls_i),
+  .check_data_i  (check_data_i),
+  .fwd_i         (fwd_i),
+  .fwd_data_i    (fwd_data_i),
+  .check_ok_o    (check_ok_o),
+  .consume_i     (consume_i),
+  .consume_vc_i  (consume_vc_i),
+  .consume_cls_i (consume_cls_i),
+  .consume_data_i(consume_data_i),
+  .epoch_o       (epoch_o),
+  .ret_i         (ret_i)
+);
+
+bind gsw_buf_free gsw_buf_free_props #(
+  .NUM_FREE(NUM_FREE)
+) u_free_props (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .take_i       (take_i),
+  .free_valid_i (free_valid_i),
+  .free_addr_i  (free_addr_i),
+  .row_valid_o  (row_valid_o),
+  .next_row_o   (next_row_o),
+  .map_i        (map_q),
+  .row_valid_i  (row_valid_q),
+  .row_i        (next_row_q),
+  .spare_valid_i(spare_valid_q),
+  .spare_i      (spare_row_q)
+);
+
+bind gsw_qm_order gsw_qm_order_props u_order_props (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .enq_i        (enq_i),
+  .enq_barrier_o(enq_barrier_o),
+  .posted_ret_i (posted_ret_i),
+  .enq_cnt_o    (enq_cnt_o),
+  .ret_cnt_o    (ret_cnt_o),
+  .id_uniform_o (id_uniform_o),
+  .id_value_o   (id_value_o)
+);

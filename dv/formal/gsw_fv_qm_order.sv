@@ -1,0 +1,67 @@
+// ============================================================================
+// gsw_fv_qm_order.sv : proof harness of the ordering counts
+// ============================================================================
+
+module gsw_fv_qm_order
+  import gsw_pkg::*;
+  import gsw_core_pkg::*;
+  import gsw_egr_pkg::*;
+#(
+  parameter int unsigned TRACK_SRC  = 0,
+  parameter int unsigned TRACK_DEST = 0,
+  parameter int unsigned TRACK_VC   = 0
+) (
+  input logic                          clk_i,
+  input logic                          rst_ni,
+  input enq_t        [NUM_PORTS-1:0]   enq_i,
+  input posted_ret_t [NUM_ENGINES-1:0] posted_ret_i
+);
+
+  order_cnt_t [NUM_PORTS-1:0]                               enq_barrier;
+  order_cnt_t [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]   enq_cnt;
+  order_cnt_t [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]   ret_cnt;
+  logic       [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]   id_uniform;
+  logic       [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0][15:0] id_value;
+
+  // Reset first
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  gsw_qm_order u_dut (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .enq_i        (enq_i),
+    .enq_barrier_o(enq_barrier),
+    .posted_ret_i (posted_ret_i),
+    .enq_cnt_o    (enq_cnt),
+    .ret_cnt_o    (ret_cnt),
+    .id_uniform_o (id_uniform),
+    .id_value_o   (id_value)
+  );
+
+  gsw_qm_order_props #(
+    .TRACK_SRC (TRACK_SRC),
+    .TRACK_DEST(TRACK_DEST),
+    .TRACK_VC  (TRACK_VC)
+  ) u_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .enq_i        (enq_i),
+    .enq_barrier_o(enq_barrier),
+    .posted_ret_i (posted_ret_i),
+    .enq_cnt_o    (enq_cnt),
+    .ret_cnt_o    (ret_cnt),
+    .id_uniform_o (id_uniform),
+    .id_value_o   (id_value)
+  );
+
+endmodule

@@ -1,0 +1,56 @@
+// ============================================================================
+// gsw_fv_rr_arb.sv : proof harness of the round-robin arbiter
+// ============================================================================
+
+module gsw_fv_rr_arb #(
+  parameter int unsigned N = 5,
+  localparam int unsigned IDX_W = $clog2(N)
+) (
+  input logic         clk_i,
+  input logic         rst_ni,
+  input logic [N-1:0] req_i,
+  input logic         advance_i
+);
+
+  logic [N-1:0]     gnt;
+  logic [IDX_W-1:0] gnt_idx;
+  logic             gnt_valid;
+
+  // Reset first
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  gsw_rr_arb #(
+    .N(N)
+  ) u_dut (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (req_i),
+    .advance_i  (advance_i),
+    .gnt_o      (gnt),
+    .gnt_idx_o  (gnt_idx),
+    .gnt_valid_o(gnt_valid)
+  );
+
+  gsw_rr_arb_props #(
+    .N(N)
+  ) u_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (req_i),
+    .advance_i  (advance_i),
+    .gnt_o      (gnt),
+    .gnt_idx_o  (gnt_idx),
+    .gnt_valid_o(gnt_valid)
+  );
+
+endmodule

@@ -1,0 +1,61 @@
+// ============================================================================
+// gsw_fv_wrr_arb.sv : proof harness of the weighted round-robin arbiter
+// ============================================================================
+
+module gsw_fv_wrr_arb #(
+  parameter int unsigned N        = 3,
+  parameter int unsigned WEIGHT_W = 2,
+  localparam int unsigned IDX_W = $clog2(N)
+) (
+  input logic                       clk_i,
+  input logic                       rst_ni,
+  input logic [N-1:0]               req_i,
+  input logic [N-1:0][WEIGHT_W-1:0] weight_i,
+  input logic                       advance_i
+);
+
+  logic [N-1:0]     gnt;
+  logic [IDX_W-1:0] gnt_idx;
+  logic             gnt_valid;
+
+  // Reset first
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  gsw_wrr_arb #(
+    .N       (N),
+    .WEIGHT_W(WEIGHT_W)
+  ) u_dut (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (req_i),
+    .weight_i   (weight_i),
+    .advance_i  (advance_i),
+    .gnt_o      (gnt),
+    .gnt_idx_o  (gnt_idx),
+    .gnt_valid_o(gnt_valid)
+  );
+
+  gsw_rr_arb_props #(
+    .N       (N),
+    .WEIGHT_W(WEIGHT_W)
+  ) u_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (req_i),
+    .advance_i  (advance_i),
+    .gnt_o      (gnt),
+    .gnt_idx_o  (gnt_idx),
+    .gnt_valid_o(gnt_valid)
+  );
+
+endmodule
