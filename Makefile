@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab, model and mutants of the switch
+# Makefile : lint, test, elab, coverage, formal, mutants, model and layout
 # ============================================================================
 
 ROOT  := $(abspath .)
@@ -8,6 +8,7 @@ JOBS  ?= $(shell nproc)
 
 include tools/tools.mk
 include syn/synth.mk
+include syn/pnr.mk
 
 BUILDS := gsw_top gsw_port gsw_core gsw_ctrl
 
@@ -15,7 +16,7 @@ BUILDS := gsw_top gsw_port gsw_core gsw_ctrl
 # simulation agree, which slang's extra set reports as redundant
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default
 
-.PHONY: all lint test elab model mutants clean venv
+.PHONY: all lint test elab coverage formal model mutants clean venv
 
 all: lint test elab
 
@@ -82,6 +83,19 @@ elab:
 	done
 	@cat $(BUILD)/results/elab.txt
 	@! grep -q ^FAIL $(BUILD)/results/elab.txt
+
+# ----------------------------------------------------------------------------
+# Coverage: line, branch and cover points of the Verilator runs of make test
+# ----------------------------------------------------------------------------
+coverage:
+	@python3 $(ROOT)/dv/coverage/report.py $(BUILD)/test $(BUILD)/coverage \
+	  $(BUILD)/results/coverage.txt
+
+# ----------------------------------------------------------------------------
+# Formal: property proofs of the units, two at a time
+# ----------------------------------------------------------------------------
+formal:
+	@$(ROOT)/dv/formal/run.sh $(BUILD)/formal 2
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)

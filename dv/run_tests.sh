@@ -6,7 +6,9 @@
 #   Every line of dv/tests/tests.list, dv/bfm/tests.list and
 #   dv/unit/*/tests.list is "NAME TOP SEED [PLUSARGS...]". Every test runs in
 #   the simulator and in Verilator, and top-level tests also run in the
-#   simulator from a random start state. A test passes when it exits cleanly
+#   simulator from a random start state. The Verilator builds carry line,
+#   branch and cover-point coverage, and each Verilator run writes its own
+#   file to OUTDIR/coverage. A test passes when it exits cleanly
 #   and prints "RESULT: PASS NAME" with its own name or the name given by
 #   +TEST. A failing test named in dv/known_issues.txt is recorded as KNOWN,
 #   not FAIL; a line "NAME.vl" there covers the Verilator run alone. Lines of
@@ -14,12 +16,14 @@
 #   only, first, because they are the longest.
 set -uo pipefail
 
-outdir=$1
+mkdir -p "$1"
+outdir=$(cd "$1" && pwd)
 jobs=$2
 sim_run=$3
 cocotb_run=$4
 dv=$(cd "$(dirname "$0")" && pwd)
-mkdir -p "$outdir/logs"
+rm -rf "$outdir/coverage"
+mkdir -p "$outdir/logs" "$outdir/coverage"
 
 # ----------------------------------------------------------------------------
 # Runs: NAME FILELIST TOP SEED INIT PLUSARGS
@@ -50,6 +54,17 @@ for list in "$dv"/tests/tests.list "$dv"/bfm/tests.list "$dv"/unit/*/tests.list;
   done < "$list"
 done
 
+# Longest first: the cocotb test, then by watchdog bound, in list order
+longest_first() {
+  awk '{ bound = 0
+         for (i = 6; i <= NF; i++) if ($i ~ /^[+]WATCHDOG=/) bound = substr($i, 11)
+         if ($5 == "cocotb") bound = 1e12
+         print bound, $0 }' "$1" | sort -s -n -r -k 1,1 | cut -d " " -f 2- > "$1.sorted"
+  mv "$1.sorted" "$1"
+}
+longest_first "$runs"
+longest_first "$vruns"
+
 # ----------------------------------------------------------------------------
 # Verilator builds, one per testbench, beside the simulator runs
 # ----------------------------------------------------------------------------
@@ -64,6 +79,7 @@ build_one() {
   mkdir -p "$outdir/verilator/$top"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -fno-gate -CFLAGS -O0 --output-split 20000 --output-split-cfuncs 2000 -j "$jobs" \
+    --coverage-line --coverage-user \
     -Mdir "$outdir/verilator/$top" -F "$filelist" --top-module "$top" -o "$top" \
     > "$outdir/logs/verilator_build_$top.log" 2>&1 || status=$?
   if [[ $status -eq 0 ]]; then
@@ -75,14 +91,6 @@ build_one() {
 }
 export -f build_one
 export outdir jobs
-
-# The largest testbench goes first, and two build at a time
-vbuild=
-if [[ -s $vbuilds ]]; then
-  { grep "^tb_top " "$vbuilds"; grep -v "^tb_top " "$vbuilds"; } |
-    xargs -P 2 -L 1 bash -c 'build_one "$@"' _ > "$outdir/logs/verilator_builds.log" 2>&1 &
-  vbuild=$!
-fi
 
 # ----------------------------------------------------------------------------
 # Runs and verdicts
@@ -98,7 +106,8 @@ run_one() {
   elif [[ $init == verilator ]]; then
     local binary=$outdir/verilator/$top/$top
     if [[ -x $binary ]]; then
-      (cd "$outdir/verilator/$top" && timeout 1200 "$binary" +verilator+seed+"$seed" "$@") \
+      (cd "$outdir/verilator/$top" && timeout 1200 "$binary" +verilator+seed+"$seed" \
+         +verilator+coverage+file+"$outdir/coverage/$name.dat" "$@") \
         > "$log" 2>&1 || status=$?
     else
       echo "no Verilator binary for $top" > "$log"
@@ -121,18 +130,41 @@ run_one() {
   fi
 }
 export -f run_one
-export sim_run cocotb_run
+export sim_run cocotb_run vruns
+
+# ----------------------------------------------------------------------------
+# Verilator lanes, then the simulator runs beside them
+# ----------------------------------------------------------------------------
+# Each testbench's Verilator runs start as soon as its own build is done,
+# because the top-level build is the longest step of the suite
+build_and_run() {
+  local top=$1 filelist=$2
+  build_one "$top" "$filelist"
+  local start=$SECONDS
+  awk -v top="$top" '$3 == top' "$vruns" |
+    xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ > "$outdir/verdicts_$top.txt"
+  echo "Verilator runs of $top: $((SECONDS - start)) s"
+}
+export -f build_and_run
+
+# The largest testbench goes first, and two build at a time
+rm -f "$outdir"/verdicts_*.txt
+vlanes=
+if [[ -s $vbuilds ]]; then
+  { grep "^tb_top " "$vbuilds"; grep -v "^tb_top " "$vbuilds"; } |
+    xargs -P 2 -L 1 bash -c 'build_and_run "$@"' _ > "$outdir/logs/verilator_lanes.log" 2>&1 &
+  vlanes=$!
+fi
 
 start=$SECONDS
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$runs" > "$outdir/verdicts.txt"
 echo "Simulator runs: $((SECONDS - start)) s"
 
-if [[ -n $vbuild ]]; then
-  wait "$vbuild"
-  cat "$outdir/logs/verilator_builds.log"
-  start=$SECONDS
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$vruns" >> "$outdir/verdicts.txt"
-  echo "Verilator runs: $((SECONDS - start)) s"
+if [[ -n $vlanes ]]; then
+  wait "$vlanes"
+  cat "$outdir/logs/verilator_lanes.log"
+  cat "$outdir"/verdicts_*.txt >> "$outdir/verdicts.txt"
+  echo "Verilator builds and runs: $((SECONDS - start)) s"
 fi
 
 # Known issues
