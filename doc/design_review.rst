@@ -48,9 +48,10 @@ the README and the known issues.
 |      | advertised cells unbacked after 56 small     |           |                                              |                                    |
 |      | writes with the shared pool full.            |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| R7   | Broadcast copies could pass earlier posted   | medium    | Copies carry the posted barrier of the       | unsupported (copies of broadcast   |
-|      | writes from the upstream port to the same    |           | upstream port's queue to their port.         | messages are not built yet)        |
-|      | port.                                        |           |                                              |                                    |
+| R7   | Broadcast copies could pass earlier posted   | medium    | Copies carry the posted barrier of the       | bcast_barrier, bcast_fence         |
+|      | writes from the upstream port to the same    |           | upstream port's queue to their port, taken   |                                    |
+|      | port.                                        |           | when the broadcast is enqueued, and later    |                                    |
+|      |                                              |           | writes are fenced behind the copies.         |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | R8   | An Ack or Nak naming ACKD_SEQ was rejected,  | high      | The window includes ACKD_SEQ.                | tx_ackd_seq and tx_window (DLL     |
 |      | so Nak 99 with 100 to 102 outstanding        |           |                                              | unit); replay model                |

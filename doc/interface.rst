@@ -468,6 +468,15 @@ A TLP may be sent while it is still being received (cut-through). If its
 received copy then fails, the copy sent on is nullified and not sent again. A
 TLP that was nullified at the egress for any other reason is sent again.
 
+A TLP leaves the switch when the transmit path of its egress port takes it from
+the buffer slice. That path holds at most 16 beats (512 bytes) that the PHY has
+not yet taken. When LinkUp of the port falls, the TLPs in the path are discarded
+with the replay store and are not counted, as a TLP that was sent and not
+acknowledged is. A non-posted request discarded there gets no completion from
+the switch, and its requester's completion timeout covers it, as for a request
+lost on the link. Everything still in the buffer slice for the port is handled
+by the rules above.
+
 3.7 Per-Port Events
 ===================
 

@@ -117,6 +117,31 @@ fc_init_sets               Order of the InitFC1, InitFC2 and UpdateFC sets each 
 vc_tc_map                  TC to VC mapping at the egress with VC1 enabled and disabled
 acs_ctl_writes             ACS Control changes only on writes to its own register
 aer_axi_writes             AER status bits through the management window
+random_mix_irq_s*          ``random_mix_irq`` on further seeds, each of which once found a fault
+bcast_fence                Writes from port 0 to every downstream port just before and after each
+                           broadcast, one partner withholding posted credits, a link lost while
+                           copies wait: copies follow the earlier writes and precede the later ones
+reset_first_access         Core reset four times in mid-traffic, AXI accesses 0 to 3 cycles after
+                           reset ends beside the first configuration request
+sbr_downstream             Secondary Bus Reset of bridge 4 in mid-traffic, the first write after it
+sbr_upstream               Secondary Bus Reset of bridge 0 in mid-traffic, the first write after it
+link_disable_traffic       Link Disable of bridge 5 in mid-traffic, no Surprise Down logged
+relink_queued              Link lost and regained quickly on a congested port 3, then on port 0:
+                           queued TLPs dropped and counted or completed with UR, none sent after
+                           the relink
+dpc_own_error_msg          The errors that trigger containment send no ERR_FATAL or ERR_NONFATAL,
+                           for each Trigger Enable, with two errors back to back and LinkUp falling
+                           one cycle after a TLP ends
+msg_table                  Every row of the internal function's message table, with its counter
+switch_tlp_drops           Switch-generated messages and completions waiting when port 0 and port 5
+                           lose their links (INT_UP_DROP, INT_CPL_DROP)
+route_corners              ID-routed TLPs to the internal bus, Upstream Forwarding, own-window
+                           requests, requests from below with Bus Master Enable clear
+counter_clear              Byte and stall counters cleared by management writes
+dll_limits                 Ack latency and replay timer limits at two settings each
+completer_hold             Back-to-back configuration and locked reads while port 0 holds
+                           completion credits
+port_arb_weights           Port arbitration shares at equal and unequal weights
 ========================== ===========================================================================
 
 5.3 Unit Tests
@@ -235,9 +260,117 @@ link-downs of every downstream port. Each VC must send InitFC1 of all three
 types before its first InitFC2, and InitFC2 of all three types before its first
 UpdateFC.
 
-5.6 Not Yet Run
+5.6 Formal Proofs
+=================
+
+Ordering, cell ownership, credit limits and arbitration progress are proved
+with SymbiYosys. A harness in ``dv/formal`` holds one unit, drives its inputs
+freely within the rules of its interface and checks the properties in every
+cycle after reset. Each property is written once as an expression. The prover
+takes it as an immediate assertion, and ``dv/formal/gsw_fv_bind.sv`` binds the
+same properties into every instance of the unit in the top-level testbench as
+concurrent assertions, where the interface rules are asserted too.
+``make formal`` runs every proof, two at a time, and writes
+``build/results/formal.txt``. A proof passes only when it is complete, so an
+undecided proof fails.
+
+The proofs are listed below. Every proof is full (it holds in every reachable
+state) and none is bounded. The figure after k-induction is the depth that the
+induction is run to.
+
+===================== ======================== ============================================ ================ ==========
+Proof                 Unit and size            Property                                     Engine           Result
+===================== ======================== ============================================ ================ ==========
+formal.fifo           ``gsw_fifo``, depth 3,   Count and flags follow pushes and pops, and  abc pdr          Full
+                      3-bit data               a tracked entry leaves in order with its
+                                               data, so nothing is lost or duplicated
+formal.rr_arb         ``gsw_rr_arb``,          One grant, to a requester, whenever one      abc pdr          Full
+                      5 inputs                 requests. A held request is granted by its
+                                               fifth round
+formal.wrr_arb        ``gsw_wrr_arb``,         As for ``gsw_rr_arb``, with a held request   abc pdr          Full
+                      3 inputs, 2-bit weights  granted by its ninth round
+formal.fc_gate        ``gsw_fc_gate``,         No consume passes the Credit Limit, taken    smtbmc yices,    Full
+                      full size                modulo the field. A check passes exactly     k-induction 4
+                                               when the credits are there, counted in wide
+                                               arithmetic, also with exactly half the field
+                                               outstanding and with the forwarded consume.
+                                               Infinite credits never block, and returns of
+                                               an earlier link are ignored
+formal.buf_free,      ``gsw_buf_free``, banks  A taken row is never held already. Every     smtbmc bitwuzla, Full
+formal.buf_free_b13   0 and 13 of 512 rows,    cell is in exactly one of the free map, the  k-induction 1
+                      2 return ports           prefetched row, the spare row and the held
+                                               cells, so free plus held is the whole bank
+formal.qm_order,      ``gsw_qm_order``, full   While a posted request is outstanding, a     smtbmc yices,    Full
+formal.qm_order_ds    size, queues (0, 8, VC1) later request or completion of the same      k-induction 1
+                      and (5, 2, VC0)          source, destination and VC never finds its
+                                               barrier met, and ID-based Ordering never
+                                               lets it pass a request with its own ID
+===================== ======================== ============================================ ================ ==========
+
+The banks of the free list and the queues of the ordering counts are copies of
+one generate body, so two of each are proved. The counts alone do not keep a
+met barrier met: the egress compares 12-bit counts, and the queue manager
+refreshes the barrier of a waiting candidate, which no proof covers yet. The
+replay store has no proof yet either.
+
+The proofs assume the interface rules below, which the bound properties assert
+in simulation.
+
+================ ================================================================================
+Unit             Rule
+================ ================================================================================
+``gsw_fc_gate``  A consume follows a passed check of the same VC, type and size by one cycle, on a
+                 ready VC, and a consume of the checked VC and type is forwarded to the check. The
+                 Credit Limit stays within half the field ahead of Credits Consumed and only moves
+                 forward while the VC is up. Infinite credits hold for the life of the link. A
+                 return names a TLP consumed on the same link, before the VC's second link-down.
+``gsw_buf_free`` Only the row offered in the cycle before is taken. Only a held cell is returned,
+                 and at most once a cycle.
+``gsw_qm_order`` A posted removal follows its enqueue and removals of a queue keep its order. A
+                 source has at most 256 posted requests outstanding to one destination and VC.
+================ ================================================================================
+
+5.7 Coverage
+============
+
+Line and branch coverage of the RTL is measured in Verilator over the unit and
+top-level tests of ``make test``. The Verilator build of every testbench is
+instrumented for lines, branches and cover points, and every Verilator run
+writes a coverage file of its own. ``make coverage`` merges these files with
+verilator_coverage and grades each file under ``rtl/`` from the merged data.
+The simulator counts no coverage, so the runs from a random start state and
+the root-complex test add none.
+
+A line is covered when a statement block that spans it has run. A branch is
+one outcome of an ``if``, an ``else``, a ``case`` item or a conditional
+operator. Points are summed over instances and testbenches. The cover points
+of the test plan are the ``GSW_COVER`` points of the RTL, and a point that no
+build holds counts as missed. The testbench declares no cover points.
+
+Code is excluded only where it never runs in operation, such as a constant
+function evaluated at elaboration. The exclusions are listed in
+``dv/coverage/exclusions.txt``, each with the text of its first and last line
+and its reason. An exclusion that matches no line fails the check. Note that
+Verilator places the counter of a ``case`` item or branch after its
+``return``, so a function that returns from inside a branch shows that branch
+as missed. Such branches stay in the count.
+
+The targets and the results are given below (``make coverage``).
+
+============== ================ =====================
+Check          Target           Measured
+============== ================ =====================
+Lines          at least 90%     96.7% of 4,639
+Branches       at least 90%     92.1% of 1,623
+Cover points   every one hit    43 of 68
+============== ================ =====================
+
+A run without its coverage file, a merge that fails or a line of the merged
+file that cannot be read fails the check as well. The table per file and the
+list of missed lines and branches are written to ``build/coverage``.
+
+5.8 Not Yet Run
 ===============
 
-Line and branch coverage, formal proofs, place and route, equivalence of the
-routed netlists and gate-level simulation have not been run. They are listed in
-the known issues.
+Place and route, equivalence of the routed netlists and gate-level simulation
+have not been run. They are listed in the known issues.

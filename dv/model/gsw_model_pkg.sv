@@ -11,6 +11,9 @@ package gsw_model_pkg;
   localparam int SRC_INTERNAL = 8;
   localparam int NO_PORT      = -1;
 
+  // Beats that the transmit path of a port holds and the PHY has not taken
+  localparam int PATH_BEATS   = 16;
+
   // Configuration register DW indices of the Type 1 header
   localparam int CFG_COMMAND     = 1;
   localparam int CFG_BUS_NUMBERS = 6;
@@ -90,6 +93,21 @@ package gsw_model_pkg;
     string      note;
     gsw_ref_tlp outputs[$];
 
+    // Outcome at a port that is not in DL_Active: a TLP that may be dropped has
+    // egress_drop set, one that must never leave has forbidden set, and a request
+    // and the completion sent in its place name each other as alternative
+    bit         delivered;
+    bit         forbidden;
+    bit         egress_drop;
+    bit         cut;
+    longint     routed_cycle;
+    gsw_ref_tlp alternative;
+
+    // Link-down at which the TLP may have been in the transmit path of its port, and
+    // whether its drop may then be left uncounted
+    int         path_group;
+    bit         path_open;
+
     function new();
       src        = NO_PORT;
       dest       = NO_PORT;
@@ -100,6 +118,14 @@ package gsw_model_pkg;
       broadcast_copy = 1'b0;
       flushed_epoch  = -1;
       note           = "";
+      delivered      = 1'b0;
+      forbidden      = 1'b0;
+      egress_drop    = 1'b0;
+      cut            = 1'b0;
+      routed_cycle   = 0;
+      alternative    = null;
+      path_group     = -1;
+      path_open      = 1'b0;
     endfunction
 
     // Header fields
@@ -236,6 +262,10 @@ package gsw_model_pkg;
 
     function logic [2:0] cpl_status();
       return dws[1][15:13];
+    endfunction
+
+    function int beats();
+      return (dws.size() + int'(LANES) - 1) / int'(LANES);
     endfunction
 
     function int data_credits();
@@ -711,12 +741,17 @@ package gsw_model_pkg;
     int        malformed[NUM_PORTS];
     int        posted_ur_drops[NUM_PORTS];
     int        cpl_drops[NUM_PORTS];
-    int        down_drops[NUM_PORTS];
     int        ur_completions;
     int        ca_completions;
     int        config_completions;
 
-    // Errors and containment
+    // Errors and containment. An error that meets DPC Trigger Enable this soon after a
+    // trigger may have been taken into that trigger inside the switch, or have met a
+    // port that was already contained, so its message may be sent or not.
+    localparam int TRIGGER_WINDOW = 16;
+    longint      now;
+    longint      trigger_cycle[NUM_PORTS];
+    logic [7:0]  trigger_code[NUM_PORTS];
     bit          contained[NUM_PORTS];
     int          dpc_triggers[NUM_PORTS];
     int          acs_drops[NUM_PORTS];
@@ -739,11 +774,13 @@ package gsw_model_pkg;
         malformed[port]       = 0;
         posted_ur_drops[port] = 0;
         cpl_drops[port]       = 0;
-        down_drops[port]      = 0;
         contained[port]       = 1'b0;
+        trigger_cycle[port]   = 0;
+        trigger_code[port]    = 8'h00;
         dpc_triggers[port]    = 0;
         acs_drops[port]       = 0;
       end
+      now                = 0;
       ur_completions     = 0;
       ca_completions     = 0;
       config_completions = 0;
@@ -760,8 +797,11 @@ package gsw_model_pkg;
       return message(MSG_ROUTE_RC, code, requester, 8'h00);
     endfunction
 
-    function void signal(int bridge, logic [7:0] code);
-      messages.push_back(error_message(bridge_id(bridge), code));
+    function void signal(int bridge, logic [7:0] code, bit optional = 1'b0);
+      gsw_ref_tlp request;
+      request          = error_message(bridge_id(bridge), code);
+      request.optional = optional;
+      messages.push_back(request);
     endfunction
 
     // One error detected at a bridge, with the header of its TLP or none
@@ -771,6 +811,8 @@ package gsw_model_pkg;
       int         first;
       bit         fatal;
       bit         allowed;
+      bit         triggering;
+      logic [7:0] code;
       target = bridges[bridge];
       errors_logged++;
 
@@ -789,7 +831,7 @@ package gsw_model_pkg;
       if (target.regs[CFG_AER_UNC_MASK][bit_num]) begin
         target.regs[CFG_AER_UNC_STS][bit_num] = 1'b1;
         if (bit_num == UNC_SURPRISE_DOWN) begin
-          check_trigger(bridge, 1'b1);
+          void'(check_trigger(bridge, 1'b1));
         end
         return;
       end
@@ -810,30 +852,58 @@ package gsw_model_pkg;
         return;
       end
 
+      // An error that triggers containment is reported by the trigger alone. Of two
+      // such errors just apart, the switch may take either one as the trigger and
+      // report the other as an error at a contained port.
       allowed = target.serr_enable() || target.report_enable(fatal ? 2 : 1);
       if (bit_num == UNC_UNSUPPORTED && !target.report_enable(3)) begin
         allowed = 1'b0;
       end
-      if (allowed) begin
-        signal(bridge, fatal ? MSG_ERR_FATAL : MSG_ERR_NONFATAL);
+      code = fatal ? MSG_ERR_FATAL : MSG_ERR_NONFATAL;
+      triggering = meets_trigger(bridge, fatal || bit_num == UNC_SURPRISE_DOWN);
+      if (check_trigger(bridge, fatal || bit_num == UNC_SURPRISE_DOWN)) begin
+        trigger_code[bridge] = allowed ? code : 8'h00;
+        return;
       end
-      check_trigger(bridge, fatal || bit_num == UNC_SURPRISE_DOWN);
+      if (triggering && just_triggered(bridge) && trigger_code[bridge] != 8'h00) begin
+        signal(bridge, trigger_code[bridge], 1'b1);
+        trigger_code[bridge] = 8'h00;
+      end
+      if (allowed) begin
+        signal(bridge, code, triggering && just_triggered(bridge));
+      end
     endfunction
 
-    function void check_trigger(int bridge, bit fatal);
+    function bit meets_trigger(int bridge, bit fatal);
       logic [1:0] enable;
       enable = bridges[bridge].dpc_trigger_enable();
-      if (bridge != UPSTREAM_PORT && !contained[bridge] &&
-          ((enable == 2'b01 && fatal) || enable == 2'b10)) begin
-        dpc_trigger(bridge, 2'b00, 16'h0000);
+      return bridge != UPSTREAM_PORT && ((enable == 2'b01 && fatal) || enable == 2'b10);
+    endfunction
+
+    // True when the error contains the port. One that meets Trigger Enable at a port that
+    // is already contained is reported as usual, except just after the trigger.
+    function bit check_trigger(int bridge, bit fatal);
+      if (!meets_trigger(bridge, fatal)) begin
+        return 1'b0;
       end
+      if (!contained[bridge]) begin
+        dpc_trigger(bridge, 2'b00, 16'h0000);
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit just_triggered(int bridge);
+      return contained[bridge] && now - trigger_cycle[bridge] <= TRIGGER_WINDOW;
     endfunction
 
     function void dpc_trigger(int bridge, logic [1:0] reason, logic [15:0] source);
       gsw_bridge target;
       target = bridges[bridge];
       target.regs[CFG_DPC_STATUS] = {source, 12'h0, target.regs[CFG_DPC_CTRL][19], reason, 1'b1};
-      contained[bridge] = 1'b1;
+      contained[bridge]     = 1'b1;
+      trigger_cycle[bridge] = now;
+      trigger_code[bridge]  = 8'h00;
       dpc_triggers[bridge]++;
       contain_requests.push_back(bridge);
       if (target.regs[CFG_DPC_CTRL][20] && target.report_enable(0)) begin
@@ -864,19 +934,23 @@ package gsw_model_pkg;
     function void receive_err_message(int src, gsw_ref_tlp tlp);
       logic [1:0] enable;
       logic [7:0] code;
+      bit         triggering;
+      gsw_ref_tlp forwarded;
       code = tlp.msg_code();
       if (src == UPSTREAM_PORT) begin
         return;
       end
       enable = bridges[src].dpc_trigger_enable();
-      if (!contained[src] &&
-          ((enable == 2'b01 && code == MSG_ERR_FATAL) ||
-           (enable == 2'b10 && code != MSG_ERR_COR))) begin
+      triggering = (enable == 2'b01 && code == MSG_ERR_FATAL) ||
+                   (enable == 2'b10 && code != MSG_ERR_COR);
+      if (triggering && !contained[src]) begin
         dpc_trigger(src, (code == MSG_ERR_FATAL) ? 2'b10 : 2'b01, tlp.requester_id());
         return;
       end
       if (bridges[src].bridge_serr_enable()) begin
-        messages.push_back(error_message(tlp.requester_id(), code));
+        forwarded          = error_message(tlp.requester_id(), code);
+        forwarded.optional = triggering && just_triggered(src);
+        messages.push_back(forwarded);
       end else begin
         err_fwd_drops++;
       end
@@ -1029,6 +1103,10 @@ package gsw_model_pkg;
         result.reason = "upstream window";
         return result;
       end
+      if (!bridges[UPSTREAM_PORT].bus_master()) begin
+        result.reason = "upstream bus master disabled";
+        return result;
+      end
       result.kind = ROUTE_FORWARD;
       result.dest = UPSTREAM_PORT;
       return result;
@@ -1070,9 +1148,14 @@ package gsw_model_pkg;
       end else if (target != NO_PORT) begin
         result.kind = ROUTE_FORWARD;
         result.dest = target;
-      end else if (src != UPSTREAM_PORT) begin
+      end else if (src != UPSTREAM_PORT && !bridges[UPSTREAM_PORT].bus_in_range(bus)) begin
         result.kind = ROUTE_FORWARD;
         result.dest = UPSTREAM_PORT;
+      end else if (src != UPSTREAM_PORT) begin
+        // A bus inside the switch that no downstream bridge claims is the internal
+        // bus, which takes no request from below
+        result.kind   = ROUTE_UR;
+        result.reason = "internal bus";
       end
       return result;
     endfunction
@@ -1365,17 +1448,50 @@ package gsw_model_pkg;
   endclass
 
   // ==========================================================================
+  // Counters of TLPs dropped at a port that is not in DL_Active
+  // ==========================================================================
+  typedef enum int {
+    DROP_NONE,
+    DROP_PORT_POSTED,
+    DROP_PORT_CPL,
+    DROP_INT_CPL,
+    DROP_INT_UP,
+    DROP_INT_BCAST,
+    DROP_MESSAGE
+  } drop_counter_e;
+
+  // Messages from a link partner are left apart, because the counter that takes them
+  // is not fixed
+  function automatic drop_counter_e drop_counter(gsw_ref_tlp tlp);
+    if (tlp.broadcast_copy) return DROP_INT_BCAST;
+    if (tlp.src == SRC_INTERNAL) return tlp.is_cpl() ? DROP_INT_CPL : DROP_INT_UP;
+    if (tlp.is_cpl()) return DROP_PORT_CPL;
+    if (tlp.is_msg()) return DROP_MESSAGE;
+    if (tlp.is_posted()) return DROP_PORT_POSTED;
+    return DROP_NONE;
+  endfunction
+
+  // ==========================================================================
   // Scoreboard of the egress ports
   // ==========================================================================
   class gsw_scoreboard;
     gsw_ref_tlp pending[NUM_PORTS][$];
     int     delivered[NUM_PORTS];
     int     epoch[NUM_PORTS];
+    longint now;
     int     errors;
     int     max_reports;
     int     reports;
     bit     check_order;
     bit     verbose;
+
+    // Transmit paths cleared by a link-down: port, cycle and beats left for the TLPs
+    // behind the one on the link. A request lost there gets no completion, so it stays
+    // owed for a while after the link-down in case the switch answers it.
+    localparam int PATH_SETTLE = 2000;
+    int     path_port[$];
+    longint path_cycle[$];
+    int     path_budget[$];
 
     function new();
       max_reports = 40;
@@ -1389,6 +1505,10 @@ package gsw_model_pkg;
         delivered[port] = 0;
         epoch[port]     = 0;
       end
+      now = 0;
+      path_port.delete();
+      path_cycle.delete();
+      path_budget.delete();
       errors      = 0;
       reports     = 0;
       check_order = 1'b1;
@@ -1407,15 +1527,60 @@ package gsw_model_pkg;
       pending[port].push_back(expected);
     endfunction
 
+    // A request with an alternative is owed until it or its completion arrives
+    function bit unresolved(gsw_ref_tlp owed);
+      return owed.src != SRC_INTERNAL && owed.alternative != null && !owed.delivered &&
+             !owed.alternative.delivered;
+    endfunction
+
+    function bit path_settled(gsw_ref_tlp owed);
+      return owed.path_group >= 0 && now - path_cycle[owed.path_group] > PATH_SETTLE;
+    endfunction
+
     function int outstanding(int port);
       int count;
       count = 0;
       for (int i = 0; i < pending[port].size(); i++) begin
-        if (!pending[port][i].optional) begin
+        if (!pending[port][i].optional ||
+            (unresolved(pending[port][i]) && !path_settled(pending[port][i]))) begin
           count++;
         end
       end
       return count;
+    endfunction
+
+    function int open_path(int port, int budget);
+      path_port.push_back(port);
+      path_cycle.push_back(now);
+      path_budget.push_back(budget);
+      return path_port.size() - 1;
+    endfunction
+
+    // Drops at the link-down that the transmit path may have taken uncounted. Which of
+    // them it held is not seen, so as many of each counter as fit in its beats are left
+    // open, the smallest first.
+    function void open_path_drops(int port, int group);
+      for (int counter = int'(DROP_PORT_POSTED); counter <= int'(DROP_MESSAGE); counter++) begin
+        gsw_ref_tlp candidates[$];
+        int         used;
+        for (int i = 0; i < pending[port].size(); i++) begin
+          gsw_ref_tlp owed;
+          owed = pending[port][i];
+          if (owed.path_group == group && owed.egress_drop && !owed.cut &&
+              int'(drop_counter(owed)) == counter) begin
+            candidates.push_back(owed);
+          end
+        end
+        candidates.sort() with (item.beats());
+        used = 0;
+        foreach (candidates[i]) begin
+          if (used + candidates[i].beats() > path_budget[group]) begin
+            break;
+          end
+          used += candidates[i].beats();
+          candidates[i].path_open = 1'b1;
+        end
+      end
     endfunction
 
     function int total_outstanding();
@@ -1427,14 +1592,42 @@ package gsw_model_pkg;
       return count;
     endfunction
 
-    // Make everything still owed at a port optional, and never owed once the link returns
+    // Make everything still owed at a port optional, and never owed once the link returns.
+    // A switch completion for a port that went down is dropped, so the request that it
+    // answers is no longer owed either way.
     function void release_port(int port);
       for (int i = 0; i < pending[port].size(); i++) begin
-        pending[port][i].optional = 1'b1;
-        if (pending[port][i].flushed_epoch < 0) begin
-          pending[port][i].flushed_epoch = epoch[port];
+        gsw_ref_tlp owed;
+        owed          = pending[port][i];
+        owed.optional = 1'b1;
+        if (owed.alternative != null && owed.alternative.delivered) begin
+          continue;
+        end
+        owed.egress_drop = 1'b1;
+        if (owed.flushed_epoch < 0) begin
+          owed.flushed_epoch = epoch[port];
+        end
+        if (owed.src == SRC_INTERNAL && owed.alternative != null) begin
+          owed.alternative.alternative = null;
+          owed.alternative             = null;
         end
       end
+    endfunction
+
+    // TLPs that were dropped at a port because it was not in DL_Active, by the counter
+    // that counts them; valid once every owed TLP has arrived. A TLP that was being
+    // sent when the link fell is counted apart.
+    function int egress_drops(int port, drop_counter_e counter, bit cut_only = 1'b0);
+      int count;
+      count = 0;
+      for (int i = 0; i < pending[port].size(); i++) begin
+        if (pending[port][i].egress_drop &&
+            (pending[port][i].cut || pending[port][i].path_open) == cut_only &&
+            drop_counter(pending[port][i]) == counter) begin
+          count++;
+        end
+      end
+      return count;
     endfunction
 
     function bit may_pass(gsw_ref_tlp later, gsw_ref_tlp earlier);
@@ -1476,11 +1669,17 @@ package gsw_model_pkg;
     function void observe(int port, gsw_ref_tlp actual);
       int     found;
       gsw_ref_tlp match;
+
+      // A TLP that may still leave is matched before an identical one that may not
       found = -1;
-      for (int i = 0; i < pending[port].size(); i++) begin
+      for (int i = 0; i < pending[port].size() && found < 0; i++) begin
+        if (!pending[port][i].forbidden && pending[port][i].agrees_with(actual)) begin
+          found = i;
+        end
+      end
+      for (int i = 0; i < pending[port].size() && found < 0; i++) begin
         if (pending[port][i].agrees_with(actual)) begin
           found = i;
-          break;
         end
       end
       if (found < 0) begin
@@ -1492,17 +1691,28 @@ package gsw_model_pkg;
       if (match.flushed_epoch >= 0 && match.flushed_epoch != epoch[port]) begin
         error($sformatf("port %0d: %s (serial %0d) was flushed at a link-down and delivered after the link returned",
                         port, match.sprint(), match.serial));
+      end else if (match.alternative != null && match.alternative.delivered) begin
+        error($sformatf("port %0d: %s (serial %0d) delivered after serial %0d that the switch sent in its place",
+                        port, match.sprint(), match.serial, match.alternative.serial));
+      end else if (match.forbidden) begin
+        error($sformatf("port %0d: %s (serial %0d) was queued for or routed to the port while it was not in DL_Active and was still delivered",
+                        port, match.sprint(), match.serial));
+      end
+      match.delivered = 1'b1;
+      if (match.alternative != null) begin
+        match.alternative.forbidden = 1'b1;
       end
 
-      // Ordering against earlier posted requests of the same source and VCs
+      // Ordering against earlier posted requests of the same source and VCs. A
+      // broadcast copy holds back only the posted requests queued after it.
       if (check_order && match.src != SRC_INTERNAL) begin
         for (int i = 0; i < found; i++) begin
           gsw_ref_tlp earlier;
           earlier = pending[port][i];
           if (earlier.src == match.src && earlier.is_posted() &&
               earlier.ingress_vc == match.ingress_vc && earlier.egress_vc == match.egress_vc &&
-              earlier.serial < match.serial && !earlier.optional && !earlier.broadcast_copy &&
-              !may_pass(match, earlier)) begin
+              earlier.serial < match.serial && !earlier.optional &&
+              (!earlier.broadcast_copy || match.is_posted()) && !may_pass(match, earlier)) begin
             error($sformatf("port %0d: %s (serial %0d) passed posted %s (serial %0d)", port,
                             match.sprint(), match.serial, earlier.sprint(), earlier.serial));
             break;
@@ -1517,12 +1727,46 @@ package gsw_model_pkg;
     endfunction
 
     function void final_check();
+      gsw_ref_tlp lost[$];
+      int         lost_beats[$];
+
+      // Requests that the transmit path may have taken at a link-down
+      foreach (path_port[group]) begin
+        lost_beats.push_back(0);
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int i = 0; i < pending[port].size(); i++) begin
+          if (pending[port][i].optional && unresolved(pending[port][i]) &&
+              pending[port][i].path_group >= 0) begin
+            lost.push_back(pending[port][i]);
+            lost_beats[pending[port][i].path_group] += pending[port][i].beats();
+          end
+        end
+      end
+      foreach (lost[i]) begin
+        int group;
+        group = lost[i].path_group;
+        if (lost_beats[group] > path_budget[group]) begin
+          error($sformatf("port %0d: %s (serial %0d, %0d beats) neither delivered nor completed by the switch, with %0d beats lost at the link-down at cycle %0d where the transmit path held at most %0d",
+                          lost[i].dest, lost[i].sprint(), lost[i].serial, lost[i].beats(),
+                          lost_beats[group], path_cycle[group], path_budget[group]));
+        end else begin
+          $display("NOTE  port %0d: %s (serial %0d, %0d beats) taken by the transmit path at the link-down at cycle %0d and lost",
+                   lost[i].dest, lost[i].sprint(), lost[i].serial, lost[i].beats(),
+                   path_cycle[group]);
+        end
+      end
+
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int i = 0; i < pending[port].size(); i++) begin
           if (!pending[port][i].optional) begin
             error($sformatf("port %0d: never delivered %s (serial %0d%s%s)", port,
                             pending[port][i].sprint(), pending[port][i].serial,
                             pending[port][i].note == "" ? "" : ", ", pending[port][i].note));
+          end else if (unresolved(pending[port][i]) && pending[port][i].path_group < 0) begin
+            error($sformatf("port %0d: %s (serial %0d) neither delivered nor completed by the switch (serial %0d owed at port %0d)",
+                            port, pending[port][i].sprint(), pending[port][i].serial,
+                            pending[port][i].alternative.serial, pending[port][i].alternative.dest));
           end
         end
       end
@@ -1638,10 +1882,20 @@ package gsw_model_pkg;
     localparam int CONTAIN_SETTLE = 100;
     longint        contained_cycle[NUM_PORTS];
     bit            disable_since_up[NUM_PORTS];
+
+    // DL_Active as the link shows it; containment leaves it set until link_disable_o
+    // rises, because the switch contains a port a few cycles after the model
+    bit            dl_active[NUM_PORTS];
     bit            loose;
 
     // Port states when the TLP now being received started; a TLP may be routed by them
     bit            active_at_start[NUM_PORTS][NUM_PORTS];
+
+    // TLPs routed to a port that was not in DL_Active. One routed this long before the
+    // port entered DL_Active again must have been dropped; a later one may have been
+    // sent, because the routing instant inside the switch is not seen.
+    localparam int ACTIVATE_SETTLE = 100;
+    gsw_ref_tlp    inactive_routed[NUM_PORTS][$];
 
     // Headers of TLPs that a partner sends beyond the switch's advertisement
     dword_t        overflow_headers[NUM_PORTS][$];
@@ -1688,6 +1942,7 @@ package gsw_model_pkg;
         ingress_log[port].delete();
         egress_log[port].delete();
         overflow_headers[port].delete();
+        inactive_routed[port].delete();
         link_down(port);
         disable_since_up[port] = 1'b0;
         contained_cycle[port]  = 0;
@@ -1721,10 +1976,10 @@ package gsw_model_pkg;
       end
     endfunction
 
-    // Everything owed at a port that went down may have been sent or flushed, and a
-    // flushed request may come back to its source as an Unsupported Request.
+    // Nothing owed at a port whose link fell can leave any more: the port stays in
+    // DL_Inactive until the buffer slice holds nothing for it.
     function void port_went_down(int port);
-      flush_port(port);
+      flush_port(port, 1'b1);
       if (model.port_active[port]) irq.dl_changed(port, 1'b0);
       model.port_active[port] = 1'b0;
       if (port == UPSTREAM_PORT) begin
@@ -1732,24 +1987,106 @@ package gsw_model_pkg;
       end
     endfunction
 
-    function void flush_port(int port);
+    // Everything owed at a port is dropped, or answered by the switch for a non-posted
+    // request. Containment takes effect a few cycles after the model sees its trigger,
+    // so until the link falls a flushed TLP may still leave in place of its completion.
+    function void flush_port(int port, bit link_fell);
       gsw_ref_tlp cpl;
+      int         cut_index;
+      int         group;
+      cut_index = link_fell ? tlp_being_sent(port) : -1;
+      group     = link_fell ? sb.open_path(port, PATH_BEATS - beats_unsent(port, cut_index)) : -1;
       for (int i = 0; i < sb.pending[port].size(); i++) begin
         gsw_ref_tlp owed;
         owed = sb.pending[port][i];
-        if (!owed.optional && owed.src != SRC_INTERNAL && !owed.is_posted() && !owed.is_cpl()) begin
+        if (link_fell && i != cut_index && !owed.forbidden &&
+            (owed.flushed_epoch < 0 || owed.flushed_epoch == sb.epoch[port])) begin
+          owed.path_group = group;
+        end
+        if (link_fell) begin
+          owed.forbidden = 1'b1;
+        end
+        if (i == cut_index) begin
+          owed.cut = 1'b1;
+          if (owed.alternative != null) begin
+            owed.alternative.alternative = null;
+            owed.alternative             = null;
+          end
+          if (verbose) $display("[MODEL] port %0d: %s (serial %0d) cut by the link-down", port,
+                                owed.sprint(), owed.serial);
+        end
+        if (i == cut_index && !owed.optional && owed.src != SRC_INTERNAL && !owed.is_posted() &&
+            !owed.is_cpl()) begin
           cpl = model.flush_completion(owed.src, owed, port);
           expect_switch_tlp(owed.src, cpl, 1'b1);
+        end else if (!owed.optional && owed.src != SRC_INTERNAL && !owed.is_posted() && !owed.is_cpl()) begin
+          cpl = model.flush_completion(owed.src, owed, port);
+          expect_switch_tlp(owed.src, cpl, 1'b0);
+          pair(owed, cpl);
         end
       end
       sb.release_port(port);
+      if (link_fell) begin
+        sb.open_path_drops(port, group);
+        inactive_routed[port].delete();
+      end
+    endfunction
+
+    // Beats of the TLP on the link that the PHY had not taken when the link fell
+    function int beats_unsent(int port, int cut_index);
+      int taken;
+      if (cut_index < 0) begin
+        return 0;
+      end
+      taken = (tx_parser[port].words.size() + int'(LANES) - 1) / int'(LANES);
+      return sb.pending[port][cut_index].beats() > taken ?
+             sb.pending[port][cut_index].beats() - taken : 0;
+    endfunction
+
+    // The owed TLP whose first beats were on the link when it fell. It is discarded with
+    // the replay store, and its completion and its count are left open.
+    function int tlp_being_sent(int port);
+      gsw_ref_tlp partial;
+      if (!tx_parser[port].busy || tx_parser[port].words.size() < 4) begin
+        return -1;
+      end
+      partial = new();
+      for (int i = 1; i < tx_parser[port].words.size(); i++) begin
+        partial.dws.push_back(tx_parser[port].words[i]);
+      end
+      for (int i = 0; i < sb.pending[port].size(); i++) begin
+        gsw_ref_tlp owed;
+        bit         same;
+        owed = sb.pending[port][i];
+        same = !owed.forbidden && owed.dws.size() >= partial.hdr_dws() &&
+               partial.dws.size() >= partial.hdr_dws();
+        for (int word = 0; same && word < partial.hdr_dws(); word++) begin
+          same = ((owed.dws[word] ^ partial.dws[word]) & owed.mask[word]) == 0;
+        end
+        if (same) begin
+          return i;
+        end
+      end
+      return -1;
+    endfunction
+
+    // A request and the completion that the switch sends in its place: exactly one of
+    // them arrives, unless the completion's own port is down
+    function void pair(gsw_ref_tlp request, gsw_ref_tlp answer);
+      request.optional = 1'b1;
+      if (answer.optional) begin
+        return;
+      end
+      answer.optional     = 1'b1;
+      request.alternative = answer;
+      answer.alternative  = request;
     endfunction
 
     // DPC has triggered on a port, so its queues are flushed and its link held down
     function void contain_port(int port);
       if (verbose) $display("[MODEL] port %0d contained", port);
       contained_cycle[port] = cycle;
-      flush_port(port);
+      flush_port(port, 1'b0);
       if (model.port_active[port]) irq.dl_changed(port, 1'b0);
       model.port_active[port] = 1'b0;
     endfunction
@@ -1774,8 +2111,11 @@ package gsw_model_pkg;
             merged = 1'b1;
           end
         end
-        if (verbose) $display("[MODEL] error message %s%s", message.sprint(), merged ? " (may merge)" : "");
-        expect_switch_tlp(UPSTREAM_PORT, message, merged);
+        if (verbose) begin
+          $display("[MODEL] error message %s%s", message.sprint(),
+                   merged ? " (may merge)" : (message.optional ? " (may be absent)" : ""));
+        end
+        expect_switch_tlp(UPSTREAM_PORT, message, merged || message.optional);
       end
     endfunction
 
@@ -1811,6 +2151,7 @@ package gsw_model_pkg;
       tx_tlp_beats[port]       = 0;
       tx_new[port]             = 1'b0;
       link_was_up[port]        = 1'b0;
+      dl_active[port]          = 1'b0;
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
           fc_init[port][vc][cls]       = 1'b0;
@@ -1832,7 +2173,9 @@ package gsw_model_pkg;
       tlp.src        = src;
       tlp.serial     = serial++;
       tlp.ingress_vc = model.bridges[src].tc_vc(tlp.tc());
-      loose          = model.contained[src];
+      // A port that holds its link disabled is in DL_Inactive and may drop what it
+      // receives before LinkUp falls
+      loose          = model.contained[src] || disable_since_up[src];
 
       if (overflow_headers[src].size() != 0 && tlp.dws[0] == overflow_headers[src][0] &&
           tlp.dws[1] == overflow_headers[src][1]) begin
@@ -1877,19 +2220,30 @@ package gsw_model_pkg;
             log_tlp_error(src, UNC_POISONED, 1'b1, tlp);
           end
           if (contain_settled(route.dest)) begin
-            model.down_drops[route.dest]++;
+            expected.optional    = 1'b1;
+            expected.forbidden   = 1'b1;
+            expected.egress_drop = 1'b1;
+            expected.note        = "egress contained";
+            owe(route.dest, expected);
             if (!tlp.is_posted() && !tlp.is_cpl()) begin
               expect_switch_tlp(src, model.flush_completion(src, tlp, route.dest), 1'b0);
             end
             return;
           end
           if (!model.port_active[route.dest] || !active_at_start[src][route.dest]) begin
-            expected.optional = 1'b1;
-            expected.note     = "egress not active";
-            model.down_drops[route.dest]++;
+            expected.optional     = 1'b1;
+            expected.egress_drop  = 1'b1;
+            expected.routed_cycle = cycle;
+            expected.note         = "egress not active";
+            owe(route.dest, expected);
+            inactive_routed[route.dest].push_back(expected);
             if (!tlp.is_posted() && !tlp.is_cpl()) begin
-              expect_switch_tlp(src, model.flush_completion(src, tlp, route.dest), 1'b1);
+              gsw_ref_tlp cpl;
+              cpl = model.flush_completion(src, tlp, route.dest);
+              expect_switch_tlp(src, cpl, 1'b0);
+              pair(expected, cpl);
             end
+            return;
           end
           owe(route.dest, expected);
         end
@@ -1916,11 +2270,11 @@ package gsw_model_pkg;
         end
         ROUTE_BROADCAST: begin
           irq.broadcast_in(tlp);
-          if (!tlp.has_data()) begin
+          if (!tlp.has_data() && tlp.tc() == 0) begin
             for (int port = 1; port < NUM_PORTS; port++) begin
               if (model.port_active[port]) begin
-                // Copies keep the order of earlier posted requests from port 0 but may be
-                // passed by later ones, so they carry port 0 as source and a one-way flag.
+                // Copies carry port 0 as source, so they keep the order of its posted
+                // requests both ways. Later non-posted requests and completions may pass.
                 expected                = tlp.clone();
                 expected.egress_vc      = model.egress_vc(port, tlp.tc());
                 expected.broadcast_copy = 1'b1;
@@ -1971,9 +2325,12 @@ package gsw_model_pkg;
     // ------------------------------------------------------------------------
     function void rx_beat(int port, phy_beat_t beat, bit link_up);
       gsw_ref_tlp tlp;
+      model.now = cycle;
+      sb.now    = cycle;
       if (!link_up) begin
         if (link_was_up[port]) begin
-          if (port != UPSTREAM_PORT && !disable_since_up[port]) begin
+          if (verbose) $display("[MODEL] @%0d port %0d LinkUp fell", cycle, port);
+          if (port != UPSTREAM_PORT && !disable_since_up[port] && dl_active[port]) begin
             log_link_error(port, 1'b1, UNC_SURPRISE_DOWN);
           end
           port_went_down(port);
@@ -2079,10 +2436,22 @@ package gsw_model_pkg;
       end
     endfunction
 
+    // A contained port or one that holds its link disabled is not made active again by
+    // what its partner still sends before LinkUp falls
     function void note_link_state(int port);
-      if (switch_sent_init2[port] && partner_sent_init2[port]) begin
+      if (switch_sent_init2[port] && partner_sent_init2[port] && !model.contained[port] &&
+          !disable_since_up[port]) begin
+        if (!model.port_active[port]) begin
+          for (int index = 0; index < inactive_routed[port].size(); index++) begin
+            if (cycle - inactive_routed[port][index].routed_cycle > ACTIVATE_SETTLE) begin
+              inactive_routed[port][index].forbidden = 1'b1;
+            end
+          end
+          inactive_routed[port].delete();
+        end
         if (!model.port_active[port]) irq.dl_changed(port, 1'b1);
         if (verbose && !model.port_active[port]) $display("[MODEL] @%0d port %0d active", cycle, port);
+        dl_active[port] = 1'b1;
         model.port_active[port] = 1'b1;
       end
     endfunction
@@ -2145,6 +2514,10 @@ package gsw_model_pkg;
       tx_parser[port].take(beat);
 
       // Credit gate check on the first beat of a new TLP
+      if (tx_parser[port].started && verbose) begin
+        $display("[MODEL] @%0d port %0d sends seq %0d hdr %08h %08h %08h", cycle, port,
+                 tx_parser[port].seq, beat.data[1], beat.data[2], beat.data[3]);
+      end
       if (tx_parser[port].started) begin
         tx_new[port] = tx_parser[port].seq == tx_next[port];
         if (tx_new[port] && beat.data[1] != 32'h0) begin

@@ -432,6 +432,7 @@ module tb_top;
   // ==========================================================================
   `include "gsw_smoke.svh"
   `include "gsw_tests.svh"
+  `include "gsw_tests_reset.svh"
 
   initial begin
     bit found;
@@ -451,6 +452,8 @@ module tb_top;
       test_smoke();
     end else begin
       gsw_run_test(test_name, found);
+      if (!found) gsw_run_reset_test(test_name, found);
+      if (!found) gsw_run_err_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();

@@ -5,6 +5,7 @@
 localparam int          CFG_DEV_CTL      = 'h48;
 localparam int          CFG_AER_UNC_STS  = 'h144;
 localparam int          CFG_AER_UNC_MASK = 'h148;
+localparam int          CFG_AER_UNC_SEV  = 'h14C;
 localparam int          CFG_AER_COR_STS  = 'h150;
 localparam int          CFG_AER_COR_MASK = 'h154;
 localparam int          CFG_ACS_CTL      = 'h184;
@@ -12,6 +13,8 @@ localparam int          CFG_DPC_CTL      = 'h1A4;
 localparam int          CFG_DPC_STS      = 'h1A8;
 localparam logic [15:0] AXI_INT_CA_CPL   = 16'h0040;
 localparam logic [15:0] AXI_INT_FWD_DROP = 16'h004C;
+localparam logic [15:0] PORT_POSTED_DROP = 16'h0078;
+localparam logic [15:0] PORT_CPL_DROP    = 16'h007C;
 localparam bit   [7:0]  FOREIGN_BUS      = 8'h70;
 
 localparam int ERR_OFFSETS[16] = '{'h140, 'h144, 'h148, 'h14C, 'h150, 'h154, 'h158, 'h15C,
@@ -146,6 +149,56 @@ task automatic check_err_counter(input logic [15:0] address, input int expected,
   axi_read(address, value);
   if (value != 32'(expected)) tb_error($sformatf("%s %0d, expected %0d", name, value, expected));
 endtask
+
+// ERR messages with a bridge's own requester ID that left port 0 from a point of its log on
+function automatic int err_messages_since(input int first, input int bridge, input bit [7:0] code);
+  int count;
+  count = 0;
+  for (int index = first; index < model_env.egress_log[0].size(); index++) begin
+    if (model_env.egress_log[0][index].is_msg() && model_env.egress_log[0][index].msg_code() == code &&
+        model_env.egress_log[0][index].requester_id() == bridge_id(bridge)) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// ERR_COR, ERR_NONFATAL and ERR_FATAL of a bridge, each within its bounds
+task automatic check_err_messages(input int first, input int bridge, input int cor_min,
+                                  input int cor_max, input int nonfatal, input int fatal_min,
+                                  input int fatal_max, input string label);
+  int cor;
+  int nonfatal_seen;
+  int fatal;
+  cor           = err_messages_since(first, bridge, gsw_model_pkg::MSG_ERR_COR);
+  nonfatal_seen = err_messages_since(first, bridge, gsw_model_pkg::MSG_ERR_NONFATAL);
+  fatal         = err_messages_since(first, bridge, gsw_model_pkg::MSG_ERR_FATAL);
+  $display("NOTE  bridge %0d, %s: ERR_COR %0d, ERR_NONFATAL %0d, ERR_FATAL %0d", bridge, label,
+           cor, nonfatal_seen, fatal);
+  if (cor < cor_min || cor > cor_max || nonfatal_seen != nonfatal || fatal < fatal_min ||
+      fatal > fatal_max) begin
+    tb_error($sformatf("bridge %0d, %s: ERR_COR %0d ERR_NONFATAL %0d ERR_FATAL %0d, expected %0d..%0d, %0d and %0d..%0d",
+                       bridge, label, cor, nonfatal_seen, fatal, cor_min, cor_max, nonfatal,
+                       fatal_min, fatal_max));
+  end
+endtask
+
+// Completions with a status delivered at one port from a point of its log on
+function automatic int status_since(input int port, input int first, input bit [2:0] status);
+  int count;
+  count = 0;
+  for (int index = first; index < model_env.egress_log[port].size(); index++) begin
+    if (model_env.egress_log[port][index].is_cpl() &&
+        model_env.egress_log[port][index].cpl_status() == status) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+function automatic logic [15:0] port_reg(input int port, input logic [15:0] offset);
+  return AXI_PORT_BASE + 16'(port * 'h100) + offset;
+endfunction
 
 // ============================================================================
 // Every AER class once
@@ -373,11 +426,15 @@ endtask
 task automatic dpc_case(input int port, input int cause, input bit abort);
   bit ok;
   logic [31:0] status;
+  int          mark;
 
-  // A message that triggers containment is not forwarded, even with SERR# Enable set
+  // A message that triggers containment is not forwarded, even with SERR# Enable set.
+  // Every reporting enable is set: the trigger alone reports, by ERR_COR when enabled.
   set_dpc(port, (cause == 1) ? 2'b10 : 2'b01, abort, cause[0]);
   set_bridge_serr(port, cause == 1 || cause == 2);
+  set_reporting(port, 4'hF, 1'b1);
   partners[port].auto_complete = 1'b1;
+  mark = model_env.egress_log[0].size();
 
   // Long writes and reads from the host and writes from the drive keep the port busy
   fork
@@ -415,6 +472,8 @@ task automatic dpc_case(input int port, input int cause, input bit abort);
   end
   settle_errors();
 
+  check_err_messages(mark, port, cause[0], cause[0], 0, 0, 0, "containment");
+
   // Release and relink
   tb_note($sformatf("port %0d: release", port));
   release_dpc(port);
@@ -426,6 +485,7 @@ task automatic dpc_case(input int port, input int cause, input bit abort);
   end
   settle_errors();
   check_err_regs(port);
+  set_reporting(port, 4'h0, 1'b0);
 endtask
 
 task automatic test_dpc_contain();
@@ -794,4 +854,343 @@ task automatic test_random_mix_err();
   check_err_regs(3);
   check_err_regs(5);
   check_err_regs(6);
+endtask
+
+// ============================================================================
+// Queued TLPs at a link that falls and returns at once
+// ============================================================================
+// A counter moved by the events the model counted, plus at most the TLPs whose
+// outcome is open because they were on the link when it fell
+task automatic check_counter_rise(input logic [15:0] address, input logic [31:0] start_value,
+                                  input int events, input int open, input string name);
+  logic [31:0] value;
+  int          moved;
+  axi_read(address, value);
+  moved = int'(value - start_value);
+  $display("NOTE  %s rose by %0d, expected %0d to %0d", name, moved, events, events + open);
+  if (moved < events || moved > events + open) begin
+    tb_error($sformatf("%s rose by %0d, expected %0d to %0d", name, moved, events,
+                       events + open));
+  end
+endtask
+
+// Writes and reads from two sources, every source keeping them in order
+task automatic queue_pairs(input int target, input int source_a, input int source_b,
+                           input int count, input int write_dw, input int read_dw);
+  for (int index = 0; index < count; index++) begin
+    partners[source_a].send(make_write(source_a, target, write_dw));
+    partners[source_a].send(make_read(source_a, target, read_dw));
+    partners[source_b].send(make_write(source_b, target, write_dw));
+    partners[source_b].send(make_read(source_b, target, read_dw));
+  end
+endtask
+
+task automatic wait_queued(input int port, input int minimum);
+  bit ok;
+  wait_partners_idle('1, 40000, ok);
+  wait_cycles(2000);
+  $display("NOTE  port %0d: %0d TLPs owed when its link falls", port,
+           model_env.sb.outstanding(port));
+  if (model_env.sb.outstanding(port) < minimum) begin
+    tb_error($sformatf("port %0d: only %0d TLPs queued, at least %0d expected", port,
+                       model_env.sb.outstanding(port), minimum));
+  end
+endtask
+
+// LinkUp low for two cycles and high again at once, so the link returns while the
+// flush is still going on in a slow design
+task automatic quick_relink(input int port);
+  int unsigned delay;
+  delay                = phys[port].up_delay;
+  phys[port].up_delay  = 1;
+  phys[port].link_down(2);
+  wait_cycles(8);
+  phys[port].up_delay  = delay;
+endtask
+
+// A downstream port whose partner holds back posted credits, with writes and reads
+// queued for it from port 0 and a peer
+task automatic relink_downstream(input int port, input int peer);
+  logic [31:0] posted_before;
+  logic [31:0] ur_before;
+  int          mark_host;
+  int          mark_peer;
+  int          drops_before;
+  int          cut_before;
+  int          drops;
+  int          cut;
+  int          urs;
+  bit          ok;
+
+  partners[port].withhold[0][int'(CLASS_P)] = 1'b1;
+  queue_pairs(port, 0, peer, 20, 16, 8);
+  wait_queued(port, 40);
+
+  axi_read(port_reg(port, PORT_POSTED_DROP), posted_before);
+  axi_read(AXI_INT_UR_CPL, ur_before);
+  mark_host    = model_env.egress_log[0].size();
+  mark_peer    = model_env.egress_log[peer].size();
+  drops_before = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED);
+  cut_before   = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
+
+  // The returning link gets its credits back as usual
+  tb_note($sformatf("port %0d: link down and up with %0d TLPs owed", port,
+                    model_env.sb.outstanding(port)));
+  partners[port].withhold[0][int'(CLASS_P)] = 1'b0;
+  quick_relink(port);
+  wait_links_active(8'(1 << port), 20000, ok);
+  if (!ok) return;
+  tb_note($sformatf("port %0d: link active again", port));
+
+  // New traffic reaches the port after the relink
+  queue_pairs(port, 0, peer, 8, 16, 8);
+  model_close(60000);
+
+  // Every queued write is counted at the port, every queued read answered with UR
+  drops = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED) - drops_before;
+  cut   = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED, 1'b1) - cut_before;
+  urs   = status_since(0, mark_host, STATUS_UR) + status_since(peer, mark_peer, STATUS_UR);
+  if (drops == 0) tb_error($sformatf("port %0d: no queued write was dropped", port));
+  if (urs == 0) tb_error($sformatf("port %0d: no queued read was answered with UR", port));
+  check_counter_rise(port_reg(port, PORT_POSTED_DROP), posted_before, drops, cut,
+                     $sformatf("POSTED_DROP of port %0d", port));
+  check_counter_rise(AXI_INT_UR_CPL, ur_before, urs, 0, "INT_UR_CPL");
+endtask
+
+// Port 0 with completions and writes queued for it; its link-down also takes the
+// downstream links down and resets the bridges
+task automatic relink_upstream(input int peer_a, input int peer_b);
+  logic [31:0] posted_before;
+  logic [31:0] cpl_before;
+  int          posted_drops[2];
+  int          posted_cut[2];
+  int          cpl_drops[2];
+  int          cpl_cut[2];
+  bit          ok;
+
+  partners[0].withhold[0][int'(CLASS_P)]   = 1'b1;
+  partners[0].withhold[0][int'(CLASS_CPL)] = 1'b1;
+  for (int index = 0; index < 16; index++) begin
+    partners[0].send(make_read(0, (index % 2 == 0) ? peer_a : peer_b, 8));
+  end
+  queue_pairs(0, peer_a, peer_b, 12, 16, 4);
+  wait_queued(0, 30);
+
+  axi_read(port_reg(0, PORT_POSTED_DROP), posted_before);
+  axi_read(port_reg(0, PORT_CPL_DROP), cpl_before);
+  posted_drops[0] = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED);
+  posted_cut[0]   = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
+  cpl_drops[0]    = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL);
+  cpl_cut[0]      = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL, 1'b1);
+
+  tb_note($sformatf("port 0: link down and up with %0d TLPs owed", model_env.sb.outstanding(0)));
+  partners[0].withhold[0][int'(CLASS_P)]   = 1'b0;
+  partners[0].withhold[0][int'(CLASS_CPL)] = 1'b0;
+  for (int port = 0; port < NUM_PORTS; port++) partners[port].tx_q.delete();
+  quick_relink(0);
+  wait_links_active('1, 40000, ok);
+  if (!ok) return;
+  tb_note("port 0: every link active again");
+
+  // Completions taken by the host before the link-down must not answer the new reads
+  partners[0].rx_q.delete();
+  enumerate_full();
+  auto_complete_all(1'b1);
+  queue_pairs(0, peer_a, peer_b, 8, 16, 4);
+  for (int index = 0; index < 8; index++) begin
+    partners[0].send(make_write(0, (index % 2 == 0) ? peer_a : peer_b, 16));
+    partners[0].send(make_read(0, (index % 2 == 0) ? peer_a : peer_b, 8));
+  end
+  model_close(60000);
+
+  posted_drops[1] = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED);
+  posted_cut[1]   = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
+  cpl_drops[1]    = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL);
+  cpl_cut[1]      = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL, 1'b1);
+  if (cpl_drops[1] == cpl_drops[0]) tb_error("port 0: no queued completion was dropped");
+  check_counter_rise(port_reg(0, PORT_POSTED_DROP), posted_before,
+                     posted_drops[1] - posted_drops[0], posted_cut[1] - posted_cut[0],
+                     "POSTED_DROP of port 0");
+  check_counter_rise(port_reg(0, PORT_CPL_DROP), cpl_before, cpl_drops[1] - cpl_drops[0],
+                     cpl_cut[1] - cpl_cut[0], "CPL_DROP of port 0");
+endtask
+
+task automatic test_relink_queued();
+  partners[3].set_credits(0, CLASS_P, 8, 64);
+  partners[0].set_credits(0, CLASS_P, 8, 64);
+  partners[0].set_credits(0, CLASS_CPL, 8, 64);
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  relink_downstream(3, 6);
+  relink_upstream(2, 5);
+  check_credits_restored();
+endtask
+
+// ============================================================================
+// Error messages of a bridge whose own error triggers containment
+// ============================================================================
+// Every reporting enable of the bridge set, Advisory Non-Fatal Error unmasked
+task automatic own_error_setup(input int port, input bit [1:0] trigger, input bit err_cor);
+  set_reporting(port, 4'hF, 1'b1);
+  err_cfg_write(port, CFG_AER_COR_MASK, 32'h0, 4'hF);
+  set_dpc(port, trigger, 1'b0, err_cor);
+endtask
+
+// A TLP taken by the port, then LinkUp falls after a gap of cycles (+OWN_ERROR_GAP=n).
+// The TLP has ended before the fall, so it is received whatever the gap.
+task automatic send_then_link_down(input int port, input gsw_tlp tlp);
+  int taken;
+  int gap;
+  gap = 0;
+  void'($value$plusargs("OWN_ERROR_GAP=%d", gap));
+  taken = model_env.ingress_log[port].size();
+  send_next(port, tlp);
+  repeat (20000) begin
+    if (model_env.ingress_log[port].size() != taken) break;
+    @(posedge clk);
+  end
+  if (model_env.ingress_log[port].size() == taken) begin
+    tb_error($sformatf("port %0d never took %s", port, tlp.sprint()));
+  end
+  wait_cycles(gap);
+  phys[port].link_down(200);
+endtask
+
+function automatic gsw_tlp posted_ur(input int port);
+  return make_write(port, port, 4);
+endfunction
+
+function automatic gsw_tlp poisoned_write(input int port);
+  gsw_tlp tlp;
+  tlp = make_write(port, 0, 8);
+  tlp_set_poisoned(tlp);
+  return tlp;
+endfunction
+
+task automatic release_contained();
+  bit ok;
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    if (model_env.model.contained[port]) release_dpc(port);
+  end
+  wait_links_active('1, 40000, ok);
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    set_dpc(port, 2'b00, 1'b0, 1'b0);
+    set_reporting(port, 4'h0, 1'b0);
+  end
+endtask
+
+task automatic test_dpc_own_error_msg();
+  int          mark;
+  logic [31:0] status;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  // One case a port: Trigger Enable, DPC ERR_COR Enable and the errors
+  own_error_setup(1, 2'b01, 1'b1);
+  own_error_setup(2, 2'b10, 1'b0);
+  own_error_setup(3, 2'b01, 1'b0);
+  own_error_setup(4, 2'b10, 1'b1);
+  own_error_setup(5, 2'b01, 1'b1);
+  err_cfg_write(5, CFG_AER_UNC_SEV, gsw_model_pkg::UNC_SEV_RESET | 32'h0000_1000, 4'hF);
+  own_error_setup(6, 2'b01, 1'b1);
+  own_error_setup(7, 2'b10, 1'b1);
+  settle_errors();
+  mark = model_env.egress_log[0].size();
+
+  tb_note("fatal, non-fatal and Surprise Down triggers");
+  send_next(1, bad_length_write(1, 0));
+  send_next(2, posted_ur(2));
+  send_next(3, bad_length_write(3, 0));
+  send_next(3, posted_ur(3));
+  send_next(4, bad_length_write(4, 0));
+  send_next(4, poisoned_write(4));
+  send_next(5, poisoned_write(5));
+  send_then_link_down(6, posted_ur(6));
+  phys[7].link_down(200);
+  settle_errors();
+
+  // Malformed, fatal: only the trigger's ERR_COR
+  check_err_messages(mark, 1, 1, 1, 0, 0, 0, "Malformed TLP, Trigger Enable 01");
+  // Posted Unsupported Request, non-fatal and not advisory: no message at all
+  check_err_messages(mark, 2, 0, 0, 0, 0, 0, "posted UR, Trigger Enable 10");
+  // A non-fatal error that does not trigger, then a fatal one that does
+  check_err_messages(mark, 3, 0, 0, 1, 0, 0, "posted UR and Malformed TLP, Trigger Enable 01");
+  // An advisory error, then a trigger: two ERR_COR requests that may merge
+  check_err_messages(mark, 4, 1, 2, 0, 0, 0, "Poisoned TLP and Malformed TLP, Trigger Enable 10");
+  // Poisoned TLP made fatal: it triggers and is still forwarded
+  check_err_messages(mark, 5, 1, 1, 0, 0, 0, "fatal Poisoned TLP, Trigger Enable 01");
+  // Posted UR and Surprise Down one or two cycles apart
+  check_err_messages(mark, 6, 1, 1, 1, 0, 0, "posted UR with Surprise Down, Trigger Enable 01");
+  // Surprise Down alone
+  check_err_messages(mark, 7, 1, 1, 0, 0, 0, "Surprise Down, Trigger Enable 10");
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    if (!model_env.model.contained[port]) begin
+      tb_error($sformatf("port %0d: the model saw no containment", port));
+    end
+    if (port != 6) check_err_regs(port);
+  end
+
+  // The two errors of port 6 may reach the error units in either order
+  axi_read(cfg_window(6, CFG_AER_UNC_STS), status);
+  if (status[gsw_model_pkg::UNC_UNSUPPORTED] !== 1'b1 || status[gsw_model_pkg::UNC_SURPRISE_DOWN] !== 1'b1) begin
+    tb_error($sformatf("bridge 6: Uncorrectable Error Status %08h lacks UR or Surprise Down", status));
+  end
+  check_cfg_window(6, CFG_DPC_STS);
+  release_contained();
+
+  // An error that meets Trigger Enable just after a trigger: the switch may take
+  // both into one trigger or report the later one at the contained port
+  own_error_setup(1, 2'b01, 1'b0);
+  own_error_setup(2, 2'b00, 1'b1);
+  own_error_setup(3, 2'b10, 1'b0);
+  err_cfg_write(3, CFG_AER_UNC_MASK, 32'h0000_0020, 4'hF);
+  settle_errors();
+  mark = model_env.egress_log[0].size();
+
+  tb_note("an error at a contained port, no trigger, and a masked Surprise Down");
+  send_then_link_down(1, bad_length_write(1, 0));
+  send_next(2, bad_length_write(2, 0));
+  phys[3].link_down(200);
+  settle_errors();
+
+  check_err_messages(mark, 1, 0, 0, 0, 0, 1, "Malformed TLP with Surprise Down, Trigger Enable 01");
+  check_err_messages(mark, 2, 0, 0, 0, 1, 1, "Malformed TLP, Trigger Enable 00");
+  check_err_messages(mark, 3, 0, 0, 0, 0, 0, "masked Surprise Down, Trigger Enable 10");
+  if (!model_env.model.contained[1] || model_env.model.contained[2] || !model_env.model.contained[3]) begin
+    tb_error("containment of ports 1 to 3 is not 1, 0, 1 in the model");
+  end
+  axi_read(cfg_window(1, CFG_AER_UNC_STS), status);
+  if (status[gsw_model_pkg::UNC_MALFORMED] !== 1'b1 || status[gsw_model_pkg::UNC_SURPRISE_DOWN] !== 1'b1) begin
+    tb_error($sformatf("bridge 1: Uncorrectable Error Status %08h lacks Malformed TLP or Surprise Down",
+                       status));
+  end
+  check_cfg_window(1, CFG_DPC_STS);
+  check_err_regs(2);
+  check_err_regs(3);
+  release_contained();
+
+  // Traffic flows through every port again
+  random_traffic(300, 30);
+  model_close(60000);
+endtask
+
+// ============================================================================
+// Dispatch of the tests above
+// ============================================================================
+task automatic gsw_run_err_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+`ifdef VERILATOR
+    "relink_queued":     fork test_relink_queued(); join
+    "dpc_own_error_msg": fork test_dpc_own_error_msg(); join
+`else
+    "relink_queued":     test_relink_queued();
+    "dpc_own_error_msg": test_dpc_own_error_msg();
+`endif
+    default:             found = 1'b0;
+  endcase
 endtask

@@ -850,6 +850,153 @@ task automatic test_bcast_barrier();
 endtask
 
 // ============================================================================
+// Broadcast fence
+// ============================================================================
+// Short writes from port 0 to every downstream port, in port order
+task automatic fence_writes(input int per_port);
+  for (int count = 0; count < per_port; count++) begin
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      partners[0].send(make_write(0, port, 1 + $urandom_range(15)));
+    end
+  end
+endtask
+
+task automatic vendor_broadcast(input bit [31:0] tag_word);
+  partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0, tag_word));
+endtask
+
+// Writes to every port right before and right after each broadcast. Partner 3
+// withholds posted credits so that its copies wait behind earlier writes and
+// fill its queue, and partner 6 does the same until its link falls, which
+// discards both of its waiting copies.
+task automatic test_bcast_fence();
+  localparam int BLOCKED = 3;
+  localparam int FALLING = 6;
+  bit        ok;
+  bit [31:0] bcast_before;
+  bit [31:0] drop_before;
+
+  pme_responder_start();
+  partners[BLOCKED].set_credits(0, CLASS_P, 4, 64);
+  partners[FALLING].set_credits(0, CLASS_P, 4, 64);
+  irq_bring_up();
+  axi_read(AXI_INT_MSG_BCAST, bcast_before);
+  axi_read(AXI_INT_BCAST_DROP, drop_before);
+
+  // Every link up, one partner holding its copies back
+  partners[BLOCKED].withhold[0][int'(CLASS_P)] = 1'b1;
+  for (int round = 0; round < 6; round++) begin
+    fence_writes(2);
+    if (round == 1) begin
+      turn_off();
+    end else begin
+      vendor_broadcast(32'h1FE0_0000 + 32'(round));
+    end
+    fence_writes(2);
+    wait_cycles(50 + $urandom_range(150));
+  end
+  wait_cycles(1500);
+  partners[BLOCKED].withhold[0][int'(CLASS_P)] = 1'b0;
+  partners[BLOCKED].release_held(0, CLASS_P);
+  irq_settle(2000);
+
+  // A link that falls while its copies wait
+  partners[FALLING].withhold[0][int'(CLASS_P)] = 1'b1;
+  fence_writes(5);
+  vendor_broadcast(32'h1FE0_0010);
+  fence_writes(1);
+  turn_off();
+  fence_writes(2);
+  wait_cycles(800);
+  partners[FALLING].withhold[0][int'(CLASS_P)] = 1'b0;
+  phys[FALLING].link_down(400);
+  irq_settle(1500);
+  wait_links_active('1, 20000, ok);
+  if (!ok) return;
+
+  // The fence holds again on the returned link
+  fence_writes(2);
+  vendor_broadcast(32'h1FE0_0020);
+  fence_writes(2);
+  irq_settle(2000);
+
+  check_counter(AXI_INT_MSG_BCAST, bcast_before, 9, "INT_MSG_BCAST");
+  check_counter(AXI_INT_BCAST_DROP, drop_before, 2, "INT_BCAST_DROP");
+  model_close(100000);
+endtask
+
+// ============================================================================
+// Message table
+// ============================================================================
+// One message for each row of the internal function's table, from port 0 and
+// from below, each counted once. Only the TC0 broadcasts without data from
+// port 0 are copied.
+task automatic test_msg_table();
+  localparam logic [15:0] AXI_INT_MSG_ERR = 16'h0038;
+  localparam bit [7:0]    CODE_UNLOCK     = 8'h00;
+  localparam bit [7:0]    CODE_VENDOR_0   = 8'h7E;
+  localparam bit [7:0]    CODE_SLOT_POWER = 8'h50;
+  localparam bit [7:0]    CODE_ERR_COR    = 8'h30;
+  localparam bit [7:0]    CODE_OBSOLETE   = 8'h41;
+  bit [31:0] bcast_before;
+  bit [31:0] intx_before;
+  bit [31:0] err_before;
+  bit [31:0] other_before;
+  bit [31:0] drop_before;
+  bit [31:0] bcast_drop_before;
+  bit [31:0] posted_drop_before;
+  dw_q_t     one_dw;
+
+  irq_bring_up();
+  axi_read(AXI_INT_MSG_BCAST, bcast_before);
+  axi_read(AXI_INT_MSG_INTX, intx_before);
+  axi_read(AXI_INT_MSG_ERR, err_before);
+  axi_read(AXI_INT_MSG_OTHER, other_before);
+  axi_read(AXI_INT_MSG_DROP, drop_before);
+  axi_read(AXI_INT_BCAST_DROP, bcast_drop_before);
+  axi_read(AXI_INT_P_DROP, posted_drop_before);
+  one_dw.push_back(32'hC0DE_0001);
+
+  // Broadcasts from port 0: copied, or dropped for a TC other than 0 or for data
+  partners[0].send(tlp_message(CODE_UNLOCK, ROUTE_BCAST, HOST_RID));
+  partners[0].send(tlp_message(CODE_VENDOR_0, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0,
+                               32'h0000_1AB0));
+  partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0,
+                               32'h0000_1AB1, , 3));
+  partners[0].send(tlp_message(CODE_PME_TURN_OFF, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0, 32'h0,
+                               , 2));
+  partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0,
+                               32'h0000_1AB2, one_dw));
+  irq_settle();
+
+  // Local messages from port 0
+  partners[0].send(tlp_message(CODE_SLOT_POWER, ROUTE_LOCAL, HOST_RID));
+  partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_LOCAL, HOST_RID));
+  partners[0].send(tlp_message(CODE_VENDOR_0, ROUTE_LOCAL, HOST_RID));
+  partners[0].send(tlp_message(CODE_ERR_COR, ROUTE_TO_RC, HOST_RID));
+  partners[0].send(tlp_message(CODE_ASSERT_INTA, ROUTE_LOCAL, HOST_RID));
+  irq_settle();
+
+  // Messages from below that the table does not take
+  partners[3].send(tlp_message(CODE_SLOT_POWER, ROUTE_LOCAL, source_rid(3)));
+  partners[2].send(tlp_message(CODE_PME_TURN_OFF, ROUTE_BCAST, source_rid(2)));
+  partners[2].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, source_rid(2)));
+  partners[5].send(tlp_message(CODE_VENDOR_1, ROUTE_LOCAL, source_rid(5)));
+  send_intx(1, 0, 1'b1, 1);
+  partners[4].send(tlp_message(CODE_OBSOLETE, ROUTE_LOCAL, source_rid(4)));
+  irq_settle();
+
+  check_counter(AXI_INT_MSG_BCAST, bcast_before, 2, "INT_MSG_BCAST");
+  check_counter(AXI_INT_MSG_INTX, intx_before, 0, "INT_MSG_INTX");
+  check_counter(AXI_INT_MSG_ERR, err_before, 0, "INT_MSG_ERR");
+  check_counter(AXI_INT_MSG_OTHER, other_before, 4, "INT_MSG_OTHER");
+  check_counter(AXI_INT_MSG_DROP, drop_before, 10, "INT_MSG_DROP");
+  check_counter(AXI_INT_BCAST_DROP, bcast_drop_before, 0, "INT_BCAST_DROP");
+  check_counter(AXI_INT_P_DROP, posted_drop_before, 0, "INT_POSTED_DROP");
+  model_close();
+endtask
+
+// ============================================================================
 // Surprise removal
 // ============================================================================
 task automatic test_hp_surprise_removal();

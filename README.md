@@ -73,17 +73,31 @@ slave.
 ## Building and testing
 
 The test command is `.ci/run`, which runs `make lint`, `make elab`,
-`make test` and `make mutants` and ends with a line `N passed, N failed`.
-It installs the packages it needs where they are missing, and stops with one
+`make test`, `make coverage`, `make formal` and `make mutants` and ends with
+a line `N passed, N failed`. `make test` starts first, because the Verilator
+build of the top-level testbench is the longest step, and the other checks
+run beside it. `make formal` proves the properties in `dv/formal` with
+SymbiYosys, and the same properties are bound into the testbench as
+assertions.
+`.ci/run` installs the packages it needs where they are missing, and stops with one
 line naming any tool it cannot install. `make test` runs every unit and
 top-level test in the simulator and in Verilator, and the top-level tests once
-more from a random start state. Verilator builds each testbench once, while
-the simulator runs. The root-complex test (`dv/cocotb`) runs in the
+more from a random start state. Verilator builds each testbench once, with
+line, branch and cover-point coverage, while the simulator runs, and the
+Verilator runs of a testbench start as soon as its build is done.
+`make coverage` then merges the coverage of every Verilator run and grades
+the RTL against its targets. The root-complex test (`dv/cocotb`) runs in the
 simulator under cocotb 2.1 with cocotbext-pcie 0.2.16, which `make test`
 installs from PyPI into a virtual environment in the build folder.
 `make test BUILD=DIR` keeps its outputs in DIR.
-`make model` checks the protocol models (outside CI). The tools each step uses,
-and their versions, are listed in `tools/README.rst`.
+`make model` checks the protocol models and `make synth` synthesizes each
+slice at full size (both outside CI). `make pnr`, also outside CI, lays out
+the port slice and the buffer-and-queue slice unit by unit, because both are
+past 40,000 cells and have no size parameter. The units are listed in
+`syn/pnr.mk`, and every one is laid out, proved equal to its RTL and timed at
+both corners from one configuration (`syn/pnr/config.mk`) and one SDC
+(`syn/gsw.sdc`). The tools each step uses, and their versions, are listed in
+`tools/README.rst`.
 
 ## Measured results
 
@@ -105,6 +119,7 @@ that produced it; the targets are the statement of work's.
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model | 14,631 states, no error | no error | `make model` |
 | Planted faults | 30 drawn: 26 killed, 1 proved equivalent, 2 waived, 1 survivor | every one killed, proved or waived (two waivers at most) | `make mutants` |
+| Line, branch and cover-point coverage of the RTL over the Verilator runs | 96.7% of lines, 92.1% of branches, 43 of 68 cover points | 90%, 90%, every cover point | `make coverage` |
 
 Each top-level test runs from a four-state start and from a random start state,
 and the worst of the two is given. `.ci/run` on a clean clone with an empty
@@ -115,7 +130,7 @@ planted faults. It counted 280 passed and 1 failed, the Verilator run of
 random_mix_irq, which is now listed, with the surviving planted fault as the
 other known issue. The misses above, the known faults and the parts not yet
 built are listed in the known issues.
-Place and route (`make pnr`), coverage and formal proofs have not been run.
+Place and route (`make pnr`) and formal proofs have not been run.
 
 ## Known issues
 
