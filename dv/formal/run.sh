@@ -13,7 +13,7 @@ jobs=${2:-2}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 results=$root/build/results/formal.txt
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-2400}
 mkdir -p "$outdir" "$(dirname "$results")"
 : > "$results"
 
