@@ -360,9 +360,9 @@ The targets and the results are given below (``make coverage``).
 ============== ================ =====================
 Check          Target           Measured
 ============== ================ =====================
-Lines          at least 90%     96.7% of 4,639
-Branches       at least 90%     92.1% of 1,623
-Cover points   every one hit    43 of 68
+Lines          at least 90%     97.4% of 4,753
+Branches       at least 90%     93.7% of 1,665
+Cover points   every one hit    57 of 68
 ============== ================ =====================
 
 A run without its coverage file, a merge that fails or a line of the merged
@@ -372,5 +372,8 @@ list of missed lines and branches are written to ``build/coverage``.
 5.8 Not Yet Run
 ===============
 
-Place and route, equivalence of the routed netlists and gate-level simulation
-have not been run. They are listed in the known issues.
+Place and route and the equivalence of the routed netlists were run unit by
+unit (``make pnr-<unit>``). The four units past 40,000 cells and the logic of
+the slices outside the listed units are not laid out. The gate-level test runs
+only the control slice as a netlist, because the RAM macros of the other slices
+have no simulation model. Each of these is listed in the known issues.

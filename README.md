@@ -94,9 +94,10 @@ installs from PyPI into a virtual environment in the build folder.
 slice at full size (both outside CI). `make pnr`, also outside CI, lays out
 the port slice and the buffer-and-queue slice unit by unit, because both are
 past 40,000 cells and have no size parameter. The units are listed in
-`syn/pnr.mk`, and every one is laid out, proved equal to its RTL and timed at
-both corners from one configuration (`syn/pnr/config.mk`) and one SDC
-(`syn/gsw.sdc`). The tools each step uses, and their versions, are listed in
+`syn/pnr.mk`. Each unit under 40,000 cells is laid out, timed at both corners
+and proved equal to its RTL, from one configuration (`syn/pnr/config.mk`) and
+one SDC (`syn/gsw.sdc`). A larger unit is synthesized and reported as a
+failure. The tools each step uses, and their versions, are listed in
 `tools/README.rst`.
 
 ## Measured results
@@ -106,31 +107,36 @@ that produced it; the targets are the statement of work's.
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
-| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.81% (worst port, worst start) | at least 97% | `make test` (throughput) |
+| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.80% (worst port, worst start) | at least 97% | `make test` (throughput) |
 | Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | 99.98% (worst port, worst start) | none | `make test` (throughput_64b) |
-| Zero-load latency, first ingress beat to first egress beat, payloads of 4, 64, 256 and 512 bytes | 35, 40, 45 and 45 cycles; 45 worst (worst start) | at most 48 | `make test` (latency) |
+| Zero-load latency, first ingress beat to first egress beat, payloads of 4, 64, 256 and 512 bytes | 36, 40, 45 and 44 cycles; 45 worst (worst start) | at most 48 | `make test` (latency) |
 | Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 99.09% (worst start) | at least 90% | `make test` (lcrc_throughput) |
 | Egress beats carrying TLP bytes with Acks 1 us late | 99.21% (worst start) | at least 97% | `make test` (replay_window) |
 | Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC | the same | `make test` (credit_example) |
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
-| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +246 ps | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +79.8 ps | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -177 ps on 250 endpoints (second attempt) | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +194.7 ps | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +128.9 ps | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -296 ps on 292 endpoints | at least 0 | `make synth` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model | 14,631 states, no error | no error | `make model` |
 | Planted faults | 30 drawn: 26 killed, 1 proved equivalent, 2 waived, 1 survivor | every one killed, proved or waived (two waivers at most) | `make mutants` |
-| Line, branch and cover-point coverage of the RTL over the Verilator runs | 96.7% of lines, 92.1% of branches, 43 of 68 cover points | 90%, 90%, every cover point | `make coverage` |
+| Formal proofs of the FIFO, arbiters, credit gate, free list and ordering counts | 8 of 8 proved, all full (none bounded) | every proof complete | `make formal` |
+| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | 14 of 18 units routed with no violation, setup and hold met and proved equal to their RTL; 4 units past 40,000 cells not laid out | every unit | `make pnr-<unit>` |
+| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.4% of lines, 93.7% of branches, 57 of 68 cover points | 90%, 90%, every cover point | `make coverage` |
 
 Each top-level test runs from a four-state start and from a random start state,
 and the worst of the two is given. `.ci/run` on a clean clone with an empty
-HOME took 31 minutes on eight cores: lint and elaboration of every build,
+HOME took 37 minutes on eight cores: lint and elaboration of every build,
 every unit and top-level test in the simulator and in Verilator, the
-top-level tests again from a random start, the root-complex test and the
-planted faults. It counted 280 passed and 1 failed, the Verilator run of
-random_mix_irq, which is now listed, with the surviving planted fault as the
-other known issue. The misses above, the known faults and the parts not yet
+top-level tests again from a random start, the root-complex test, coverage,
+the proofs and the planted faults. It counted 343 passed and 0 failed, with
+seven failures that the known issues list (lcrc_replay, throughput_64b from
+the random start and in Verilator, random_mix_err in Verilator, two runs
+without a coverage file, the cover points and planted fault 31) and two waived
+planted faults. The misses above, the known faults and the parts not yet
 built are listed in the known issues.
-Place and route (`make pnr`) and formal proofs have not been run.
+`make pnr` was run unit by unit (`make pnr-<unit>`), not in one call, and the
+logic of the slices outside the listed units is not laid out.
 
 ## Known issues
 
