@@ -197,14 +197,19 @@ the completer ID of a completion, because a completion's requester ID names the
 host that asked for it. Every removal of a posted descriptor advances the
 retired count.
 
-The counts are 12 bits wide and compared modulo their width. Posted requests
-may pass a waiting request without limit, so a candidate whose barrier is met
-takes the present retired count as its barrier in every cycle in which it
-waits, and the gap never wraps. At most 256 posted requests can be ahead of an
-unmet barrier, so a candidate whose barrier lies 1 to 256 ahead of the
-retired count is unmet and every other one is met. An entry that waits behind
-its queue's candidate is not refreshed, and is judged wrongly only if 3,840 or
-more later posted requests retire before it becomes the candidate.
+The counts are 12 bits wide. For an entry with barrier *B*, let *R* be the
+retired count and *E* the enqueue count of posted requests from its source to
+its destination on its VC, both taken in the same cycle and never older than
+the entry. A partition holds at most 256 entries, so *E* − *R* is at most 256
+and exact modulo 4096. The barrier is unmet when (*B* − *R*) mod 4096 lies
+between 1 and *E* − *R*, and met otherwise. A barrier that is really unmet lies
+between *R* + 1 and *E*, so it is always judged unmet. Posted requests may pass
+a waiting entry without limit, and once 3,840 or more of them have retired since
+its barrier was recorded, a met barrier can fall inside the range again. The
+entry is then held only until the posted requests outstanding at that moment
+have retired, and those never wait for it, so it is delayed but never held for
+good. A candidate whose barrier is met also takes the present retired count as
+its barrier in every cycle in which it waits, so a met candidate stays met.
 
 1.5.1 Broadcast Fence
 ---------------------

@@ -85,6 +85,19 @@ package gsw_pkg;
   typedef logic [HDR_IDX_W-1:0]   hdr_idx_t;
   typedef logic [ORDER_CNT_W-1:0] order_cnt_t;
 
+  // Ordering barrier against the posted counts of its source, destination
+  // and VC. The enqueue count bounds the range, so a barrier that went stale
+  // while posted requests passed it is judged met once those outstanding now
+  // have retired, however far the retired count has run.
+  function automatic logic barrier_unmet(input order_cnt_t barrier, input order_cnt_t retired,
+                                         input order_cnt_t enqueued);
+    order_cnt_t ahead;
+    order_cnt_t outstanding;
+    ahead       = barrier - retired;
+    outstanding = enqueued - retired;
+    return (ahead != '0) && (ahead <= outstanding);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Traffic classes and flow control types
   // --------------------------------------------------------------------------
