@@ -64,12 +64,12 @@ the README and the known issues.
 |      | exceeded the reserve. The TLP after a bad    |           | credits, and the next TLP is squashed when   | unit)                              |
 |      | one was also written.                        |           | the pending verdict fails.                   |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| R10  | A discarded or flushed posted TLP never      | high      | Every removal of a posted descriptor         | lcrc_replay (no test yet flushes a |
-|      | counted as retired, so a later read from     |           | advances the retired count, and a request    | port with reads queued)            |
+| R10  | A discarded or flushed posted TLP never      | high      | Every removal of a posted descriptor         | lcrc_replay; dpc_contain (flush    |
+|      | counted as retired, so a later read from     |           | advances the retired count, and a request    | with reads queued behind writes)   |
 |      | that source waited for ever.                 |           | moved by a flush has its barrier cleared.    |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| R11  | After a link-down with 320 reserve cells     | high      | Pending credits per port. FC init advertises | No test yet (link-down under       |
-|      | held by queued writes, FC init advertised    |           | only backed credits, and unused old credits  | congestion)                        |
+| R11  | After a link-down with 320 reserve cells     | high      | Pending credits per port. FC init advertises | linkdown_congestion                |
+|      | held by queued writes, FC init advertised    |           | only backed credits, and unused old credits  |                                    |
 |      | the full PD again and the old writes later   |           | and freed old charges return to pending.     |                                    |
 |      | returned their credits to the new link.      |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
@@ -77,13 +77,13 @@ the README and the known issues.
 |      | credits against 160 free entries with 160    |           |                                              | unit)                              |
 |      | outstanding.                                 |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| R13  | An egress link-down during cut-through freed | medium    | A TLP is discarded only after its ingress    | No test yet (egress link-down      |
-|      | cells while the ingress was still writing    |           | end, by walking its list.                    | during cut-through)                |
+| R13  | An egress link-down during cut-through freed | medium    | A TLP is discarded only after its ingress    | egress_linkdown_cut                |
+|      | cells while the ingress was still writing    |           | end, by walking its list.                    |                                    |
 |      | the rest.                                    |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| R14  | A completion still in another port's         | medium    | A port not in DL_Active drops and counts     | upstream_linkdown (traffic drained |
-|      | pipeline when the upstream link fell reached |           | everything routed to it until DL_Active.     | before the link-down, so the in-   |
-|      | the host after retraining, with a reused     |           |                                              | flight case is not yet tested)     |
+| R14  | A completion still in another port's         | medium    | A port not in DL_Active drops and counts     | upstream_linkdown;                 |
+|      | pipeline when the upstream link fell reached |           | everything routed to it until DL_Active.     | upstream_linkdown_flight           |
+|      | the host after retraining, with a reused     |           |                                              |                                    |
 |      | tag.                                         |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | S1   | Reads from a drive to a host that withholds  | high      | A header credit is released early only while | hdr_partition; hdr_hold (buffer    |
@@ -115,8 +115,8 @@ the README and the known issues.
 |      | resent TLP or issued twice with its credits  |           | walk.                                        |                                    |
 |      | consumed twice.                              |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| P2   | With the issue pipeline one queue issues     | medium    | The rate is stated for one queue: full link  | throughput; no test yet runs       |
-|      | once in seven cycles, so a single source of  |           | rate for TLPs of four beats or more, one TLP | 64-byte permutation writes         |
+| P2   | With the issue pipeline one queue issues     | medium    | The rate is stated for one queue: full link  | throughput; throughput_64b         |
+|      | once in seven cycles, so a single source of  |           | rate for TLPs of four beats or more, one TLP |                                    |
 |      | 64-byte writes per egress (three beats)      |           | a cycle per egress from different queues.    |                                    |
 |      | fills only 78% of the link, and two-beat     |           | The 97% target uses 256-byte writes.         |                                    |
 |      | TLPs 52%.                                    |           |                                              |                                    |
