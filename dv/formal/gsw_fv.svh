@@ -28,6 +28,18 @@
     end \
   end
 
+// A harness holds reset in the first cycle of every trace
+`define GSW_FV_RESET_FIRST(clk = clk_i, rst_n = rst_ni) \
+  logic init_q = 1'b1; \
+  always_ff @(posedge clk) begin \
+    init_q <= 1'b0; \
+  end \
+  always_comb begin \
+    if (init_q) begin \
+      assume (!(rst_n)); \
+    end \
+  end
+
 `else
 
 `define GSW_FV_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni) \

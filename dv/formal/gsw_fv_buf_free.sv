@@ -2,6 +2,8 @@
 // gsw_fv_buf_free.sv : proof harness of the cell free list
 // ============================================================================
 
+`include "gsw_fv.svh"
+
 module gsw_fv_buf_free
   import gsw_pkg::*;
   import gsw_core_pkg::*;
@@ -22,17 +24,7 @@ module gsw_fv_buf_free
   row_cnt_t [NUM_BANKS-1:0]            free_rows;
 
   // Reset first
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-  end
+  `GSW_FV_RESET_FIRST()
 
   gsw_buf_free #(
     .NUM_FREE(NUM_FREE)

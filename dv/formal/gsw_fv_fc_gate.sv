@@ -4,6 +4,8 @@
 
 `include "gsw_fv.svh"
 
+`include "gsw_fv.svh"
+
 module gsw_fv_fc_gate
   import gsw_pkg::*;
   import gsw_egr_pkg::*;
@@ -21,17 +23,7 @@ module gsw_fv_fc_gate
 );
 
   // Reset first
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-  end
+  `GSW_FV_RESET_FIRST()
 
   // --------------------------------------------------------------------------
   // Scheduler stand-in

@@ -2,6 +2,8 @@
 // gsw_fv_fifo.sv : proof harness of the FIFO
 // ============================================================================
 
+`include "gsw_fv.svh"
+
 module gsw_fv_fifo #(
   parameter int unsigned DEPTH = 3,
   parameter int unsigned WIDTH = 3,
@@ -21,17 +23,7 @@ module gsw_fv_fifo #(
   logic [CNT_W-1:0] count;
 
   // Reset first
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-  end
+  `GSW_FV_RESET_FIRST()
 
   gsw_fifo #(
     .DEPTH(DEPTH),

@@ -2,6 +2,8 @@
 // gsw_fv_qm_order.sv : proof harness of the ordering counts
 // ============================================================================
 
+`include "gsw_fv.svh"
+
 module gsw_fv_qm_order
   import gsw_pkg::*;
   import gsw_core_pkg::*;
@@ -24,17 +26,7 @@ module gsw_fv_qm_order
   logic       [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0][15:0] id_value;
 
   // Reset first
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-  end
+  `GSW_FV_RESET_FIRST()
 
   gsw_qm_order u_dut (
     .clk_i        (clk_i),

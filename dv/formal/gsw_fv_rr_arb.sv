@@ -2,6 +2,8 @@
 // gsw_fv_rr_arb.sv : proof harness of the round-robin arbiter
 // ============================================================================
 
+`include "gsw_fv.svh"
+
 module gsw_fv_rr_arb #(
   parameter int unsigned N = 5,
   localparam int unsigned IDX_W = $clog2(N)
@@ -17,17 +19,7 @@ module gsw_fv_rr_arb #(
   logic             gnt_valid;
 
   // Reset first
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-  end
+  `GSW_FV_RESET_FIRST()
 
   gsw_rr_arb #(
     .N(N)

@@ -2,6 +2,8 @@
 // gsw_fv_wrr_arb.sv : proof harness of the weighted round-robin arbiter
 // ============================================================================
 
+`include "gsw_fv.svh"
+
 module gsw_fv_wrr_arb #(
   parameter int unsigned N        = 3,
   parameter int unsigned WEIGHT_W = 2,
@@ -19,17 +21,7 @@ module gsw_fv_wrr_arb #(
   logic             gnt_valid;
 
   // Reset first
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-  end
+  `GSW_FV_RESET_FIRST()
 
   gsw_wrr_arb #(
     .N       (N),
