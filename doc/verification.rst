@@ -69,6 +69,9 @@ throughput                 256-byte writes from every port p to port p+1 mod 8, 
 latency                    Zero-load latency from the first ingress beat to the first egress beat,
                            for payloads of 4, 64, 256 and 512 bytes
 throughput_64b             64-byte writes from every port p to port p+1 mod 8, figure only
+order_retarget             64-byte writes with a read as every eighth TLP, from every port p to
+                           port p+1 mod 8, so the ordering checks pick a new watched queue in
+                           cycles with an enqueue to it
 lcrc_throughput            Throughput with one TLP in 1,000 given a bad LCRC on every port
 hdr_partition              Reads from a drive to a host that withholds non-posted credits, with
                            posted writes from the same drive

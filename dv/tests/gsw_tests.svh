@@ -899,6 +899,28 @@ task automatic test_throughput_64b();
   model_close(60000);
 endtask
 
+// 64-byte writes with a read every eighth TLP, from every port to its
+// neighbour. Each source enqueues nearly every cycle, so the ordering checks
+// pick their next watched queue in cycles with an enqueue to it.
+task automatic test_order_retarget();
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  for (int unsigned step = 0; step < 6000; step++) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (partners[port].tx_q.size() < 4) begin
+        if (source_tag[port] % 8 == 7) begin
+          partners[port].send(make_read(port, (port + 1) % NUM_PORTS, 16));
+        end else begin
+          partners[port].send(make_write(port, (port + 1) % NUM_PORTS, 16));
+        end
+      end
+    end
+    @(posedge clk);
+  end
+  model_close(60000);
+endtask
+
 task automatic test_latency();
   int     payload_dws[4] = '{1, 16, 64, 128};
   int     sources[6]     = '{0, 0, 0, 3, 6, 2};
@@ -1308,6 +1330,7 @@ task automatic gsw_run_test(input string name, output bit found);
     "axi_access":         `GSW_TEST(test_axi_access())
     "throughput":         `GSW_TEST(test_throughput())
     "throughput_64b":     `GSW_TEST(test_throughput_64b())
+    "order_retarget":     `GSW_TEST(test_order_retarget())
     "latency":            `GSW_TEST(test_latency())
     "lcrc_throughput":    `GSW_TEST(test_lcrc_throughput())
     "hdr_partition":      `GSW_TEST(test_hdr_partition())
