@@ -279,7 +279,7 @@ undecided proof fails.
 
 The proofs are listed below. Every proof is full (it holds in every reachable
 state) and none is bounded. The figure after k-induction is the depth that the
-induction is run to.
+induction is run to. A proof marked as failing is listed in the known issues.
 
 ===================== ======================== ============================================ ================ ==========
 Proof                 Unit and size            Property                                     Engine           Result
@@ -308,13 +308,28 @@ formal.qm_order_ds    size, queues (0, 8, VC1) later request or completion of th
                       and (5, 2, VC0)          source, destination and VC never finds its
                                                barrier met, and ID-based Ordering never
                                                lets it pass a request with its own ID
+formal.qm_barrier     ``gsw_qm``, full size,   A waiting request or completion candidate    smtbmc yices,    Full,
+                      queues (3, 6, VC0)       whose barrier is met is still met in the     k-induction 2    fails on
+                                               next cycle. A request that becomes its                        the present
+                                               queue's candidate at its enqueue behind an                    refresh
+                                               outstanding posted request keeps its barrier
+                                               and is judged unmet
 ===================== ======================== ============================================ ================ ==========
 
 The banks of the free list and the queues of the ordering counts are copies of
-one generate body, so two of each are proved. The counts alone do not keep a
-met barrier met: the egress compares 12-bit counts, and the queue manager
-refreshes the barrier of a waiting candidate, which no proof covers yet. The
-replay store has no proof yet either.
+one generate body, so two of each are proved.
+
+In formal.qm_barrier a barrier is judged against the retired and the enqueue
+counts, as :doc:`architecture` 1.5 specifies. The proof watches one engine of the whole queue manager and follows a
+request only while it stays the candidate it became at its enqueue. The link
+store's read data and grants are left free, so the other engines drop out and
+a fetched entry may hold any value. The refresh of the present RTL fails the
+first property, as the known issues state, while the second holds. In
+simulation the first property is checked for every request and completion
+queue of every engine, and the second for a queue picked at random each time
+the tracked requests are gone.
+
+The replay store has no proof yet.
 
 The proofs assume the interface rules below, which the bound properties assert
 in simulation.
@@ -331,6 +346,7 @@ Unit             Rule
                  and at most once a cycle.
 ``gsw_qm_order`` A posted removal follows its enqueue and removals of a queue keep its order. A
                  source has at most 256 posted requests outstanding to one destination and VC.
+``gsw_qm``       As for ``gsw_qm_order``.
 ================ ================================================================================
 
 5.7 Coverage

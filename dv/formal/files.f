@@ -5,4 +5,5 @@ gsw_fc_gate_props.sv
 gsw_buf_free_props.sv
 gsw_qm_order_track.sv
 gsw_qm_order_props.sv
+gsw_qm_barrier_props.sv
 gsw_fv_bind.sv

@@ -91,3 +91,15 @@ bind gsw_qm_order gsw_qm_order_props u_order_props (
   .id_uniform_o (id_uniform_o),
   .id_value_o   (id_value_o)
 );
+
+bind gsw_qm gsw_qm_barrier_props u_barrier_props (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .enq_i       (enq_i),
+  .posted_ret_i(posted_ret_i),
+  .cand_o      (cand_o),
+  .issue_i     (issue_i),
+  .rewind_i    (rewind_i),
+  .enq_cnt_o   (enq_cnt_o),
+  .ret_cnt_o   (ret_cnt_o)
+);
