@@ -314,6 +314,11 @@ formal.qm_barrier     ``gsw_qm``, full size,   A waiting request or completion c
                                                queue's candidate at its enqueue behind an                    refresh
                                                outstanding posted request keeps its barrier
                                                and is judged unmet
+formal.replay         ``gsw_replay``, full     A purge moves the head to the end of exactly smtbmc bitwuzla, Full
+                      size, at most three TLPs the acknowledged TLP. The write, start, tail k-induction 1
+                      unacknowledged           and head pointers and the room follow a
+                                               reference store, and the end index holds
+                                               the end of every stored TLP
 ===================== ======================== ============================================ ================ ==========
 
 The banks of the free list and the queues of the ordering counts are copies of
@@ -329,7 +334,12 @@ simulation the first property is checked for every request and completion
 queue of every engine, and the second for a queue picked at random each time
 the tracked requests are gone.
 
-The replay store has no proof yet.
+formal.replay compares the store with a reference that keeps the end of each
+stored TLP by sequence number. Its window of three unacknowledged TLPs is what
+keeps the proof small. The pointers never read the replay RAM or the
+realigner, so the RAM's read data and the replay busy flag are left free. In
+simulation the same properties run with the window open to 4,095 TLPs on the
+store of every port, and the index is checked for the two oldest stored TLPs.
 
 The proofs assume the interface rules below, which the bound properties assert
 in simulation.
@@ -347,6 +357,10 @@ Unit             Rule
 ``gsw_qm_order`` A posted removal follows its enqueue and removals of a queue keep its order. A
                  source has at most 256 posted requests outstanding to one destination and VC.
 ``gsw_qm``       As for ``gsw_qm_order``.
+``gsw_replay``   Beats come as whole TLPs of the stored length given at the start (4 to 134 DWs),
+                 numbered in order from 0 after a flush. A TLP starts only with room for it and
+                 outside a replay. An acknowledgement names a stored TLP later than the last
+                 one acknowledged. A replay starts only between TLPs, with no purge in progress.
 ================ ================================================================================
 
 5.7 Coverage

@@ -6,4 +6,5 @@ gsw_buf_free_props.sv
 gsw_qm_order_track.sv
 gsw_qm_order_props.sv
 gsw_qm_barrier_props.sv
+gsw_replay_props.sv
 gsw_fv_bind.sv

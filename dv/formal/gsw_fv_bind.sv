@@ -103,3 +103,29 @@ bind gsw_qm gsw_qm_barrier_props u_barrier_props (
   .enq_cnt_o   (enq_cnt_o),
   .ret_cnt_o   (ret_cnt_o)
 );
+
+bind gsw_replay gsw_replay_props #(
+  .LEN_W(LEN_W),
+  .PTR_W(PTR_W)
+) u_replay_props (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .flush_i      (flush_i),
+  .wr_valid_i   (wr_valid_i),
+  .wr_beat_i    (wr_beat_i),
+  .wr_len_i     (wr_len_i),
+  .wr_seq_i     (wr_seq_i),
+  .room_o       (room_o),
+  .purge_valid_i(purge_valid_i),
+  .purge_seq_i  (purge_seq_i),
+  .purge_busy_o (purge_busy_o),
+  .replay_go_i  (replay_go_i),
+  .replay_busy_o(replay_busy_o),
+  .wr_ptr_i     (wr_ptr_q),
+  .start_ptr_i  (start_ptr_q),
+  .tail_i       (tail_q),
+  .head_i       (head_q),
+  .purge_read_i (purge_rd_q),
+  .index_i      (u_index.g_array.mem_q),
+  .index_rdata_i(index_rdata)
+);
