@@ -207,20 +207,25 @@ with a reason in ``dv/mutants/waivers.tsv`` (two at most). The proof,
 ``dv/mutants/prove.sh``, reads the module as written and with the fault, matches
 the nets of the same name except those listed for the row in
 ``dv/mutants/proofs.tsv``, and proves every match and output equal by induction
-over four cycles. Such a row names ``proof`` as its test.
+over four cycles. Such a row names ``proof`` as its test. A fault whose effect
+is masked by the logic around its module is proved in the enclosing module
+that its row names, with the submodules that the row lists kept closed. A
+closed submodule is matched as a whole instance, so its logic is the same on
+both sides and only its inputs are proved.
 
 The faults and their outcome are listed below (``make mutants``).
 One buffer row left the table because its line is gone, and one more buffer
-row was drawn in its place. That fault (row 31) survives, as the table and the
-known issues state, because it only shifts the bank ranking's sorting phase by
-a cycle, and no waiver is left for it.
+row was drawn in its place. That fault (row 31) is waived, because it only
+shifts the bank ranking's sorting phase by a cycle, and the waiver it needed was
+freed by proving the reset value of the DLLP enable (row 5) equivalent in the
+port.
 
 ============ ======= ================= ================ ======== ======== ========
 Unit         Drawn   Killed, own test  Killed, new test Proved   Waived   Survived
 ============ ======= ================= ================ ======== ======== ========
 dl_rx        3       2                 0                0        1        0
-dl_tx        3       2                 0                0        1        0
-buffer       3       2                 0                0        0        1
+dl_tx        3       2                 0                1        0        0
+buffer       3       2                 0                0        1        0
 interrupts   4       3                 0                1        0        0
 config       3       2                 1                0        0        0
 link         2       1                 1                0        0        0
@@ -228,7 +233,7 @@ transaction  3       2                 1                0        0        0
 errors       4       2                 2                0        0        0
 queues       2       2                 0                0        0        0
 egress       3       3                 0                0        0        0
-Total        30      21                5                1        2        1
+Total        30      21                5                2        2        0
 ============ ======= ================= ================ ======== ======== ========
 
 The units run against these tests of their own: ``random_mix_irq``
@@ -243,6 +248,10 @@ Slot DL_Active decode inverted   proof             The decode and its registered
                                                    are inverted together, so the Data
                                                    Link Layer State Changed event is
                                                    unchanged
+DLLP enable set in reset         proof             The Ack scheduler and the link
+                                                   control offer no DLLP in reset or in
+                                                   the cycle after it, and the enable is
+                                                   loaded from the link state after that
 VC1 negotiation pending forced   vc_negotiation    The scoreboard leaves the bit
                                                    unchecked because it follows the
                                                    link
