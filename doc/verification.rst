@@ -334,14 +334,14 @@ The banks of the free list and the queues of the ordering counts are copies of
 one generate body, so two of each are proved.
 
 In formal.qm_barrier a barrier is judged against the retired and the enqueue
-counts, as :doc:`architecture` 1.5 specifies. The proof watches one engine of the whole queue manager and follows a
-request only while it stays the candidate it became at its enqueue. The link
-store's read data and grants are left free, so the other engines drop out and
-a fetched entry may hold any value. The refresh of the present RTL fails the
-first property, as the known issues state, while the second holds. In
-simulation the first property is checked for every request and completion
-queue of every engine, and the second for a queue picked at random each time
-the tracked requests are gone.
+counts, as :doc:`architecture` 1.5 specifies. The proof watches one engine of
+the whole queue manager and follows a request only while it stays the
+candidate it became at its enqueue. The link store's read data and grants are
+left free, so the other engines drop out and a fetched entry may hold any
+value. The refresh of the present RTL fails the first property, as the known
+issues state, while the second holds. In simulation the first property is
+checked for every request and completion queue of every engine, and the second
+for a queue picked at random each time the tracked requests are gone.
 
 formal.replay compares the store with a reference that keeps the end of each
 stored TLP by sequence number. Its window of three unacknowledged TLPs is what
