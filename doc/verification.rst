@@ -69,6 +69,9 @@ throughput                 256-byte writes from every port p to port p+1 mod 8, 
 latency                    Zero-load latency from the first ingress beat to the first egress beat,
                            for payloads of 4, 64, 256 and 512 bytes
 throughput_64b             64-byte writes from every port p to port p+1 mod 8, figure only
+order_retarget             64-byte writes with a read as every eighth TLP, from every port p to
+                           port p+1 mod 8, so the ordering checks pick a new watched queue in
+                           cycles with an enqueue to it
 lcrc_throughput            Throughput with one TLP in 1,000 given a bad LCRC on every port
 hdr_partition              Reads from a drive to a host that withholds non-posted credits, with
                            posted writes from the same drive
@@ -204,20 +207,25 @@ with a reason in ``dv/mutants/waivers.tsv`` (two at most). The proof,
 ``dv/mutants/prove.sh``, reads the module as written and with the fault, matches
 the nets of the same name except those listed for the row in
 ``dv/mutants/proofs.tsv``, and proves every match and output equal by induction
-over four cycles. Such a row names ``proof`` as its test.
+over four cycles. Such a row names ``proof`` as its test. A fault whose effect
+is masked by the logic around its module is proved in the enclosing module
+that its row names, with the submodules that the row lists kept closed. A
+closed submodule is matched as a whole instance, so its logic is the same on
+both sides and only its inputs are proved.
 
 The faults and their outcome are listed below (``make mutants``).
 One buffer row left the table because its line is gone, and one more buffer
-row was drawn in its place. That fault (row 31) survives, as the table and the
-known issues state, because it only shifts the bank ranking's sorting phase by
-a cycle, and no waiver is left for it.
+row was drawn in its place. That fault (row 31) is waived, because it only
+shifts the bank ranking's sorting phase by a cycle, and the waiver it needed was
+freed by proving the reset value of the DLLP enable (row 5) equivalent in the
+port.
 
 ============ ======= ================= ================ ======== ======== ========
 Unit         Drawn   Killed, own test  Killed, new test Proved   Waived   Survived
 ============ ======= ================= ================ ======== ======== ========
 dl_rx        3       2                 0                0        1        0
-dl_tx        3       2                 0                0        1        0
-buffer       3       2                 0                0        0        1
+dl_tx        3       2                 0                1        0        0
+buffer       3       2                 0                0        1        0
 interrupts   4       3                 0                1        0        0
 config       3       2                 1                0        0        0
 link         2       1                 1                0        0        0
@@ -225,7 +233,7 @@ transaction  3       2                 1                0        0        0
 errors       4       2                 2                0        0        0
 queues       2       2                 0                0        0        0
 egress       3       3                 0                0        0        0
-Total        30      21                5                1        2        1
+Total        30      21                5                2        2        0
 ============ ======= ================= ================ ======== ======== ========
 
 The units run against these tests of their own: ``random_mix_irq``
@@ -240,6 +248,10 @@ Slot DL_Active decode inverted   proof             The decode and its registered
                                                    are inverted together, so the Data
                                                    Link Layer State Changed event is
                                                    unchanged
+DLLP enable set in reset         proof             The Ack scheduler and the link
+                                                   control offer no DLLP in reset or in
+                                                   the cycle after it, and the enable is
+                                                   loaded from the link state after that
 VC1 negotiation pending forced   vc_negotiation    The scoreboard leaves the bit
                                                    unchecked because it follows the
                                                    link
@@ -276,7 +288,7 @@ undecided proof fails.
 
 The proofs are listed below. Every proof is full (it holds in every reachable
 state) and none is bounded. The figure after k-induction is the depth that the
-induction is run to.
+induction is run to. A proof marked as failing is listed in the known issues.
 
 ===================== ======================== ============================================ ================ ==========
 Proof                 Unit and size            Property                                     Engine           Result
@@ -305,13 +317,38 @@ formal.qm_order_ds    size, queues (0, 8, VC1) later request or completion of th
                       and (5, 2, VC0)          source, destination and VC never finds its
                                                barrier met, and ID-based Ordering never
                                                lets it pass a request with its own ID
+formal.qm_barrier     ``gsw_qm``, full size,   A waiting request or completion candidate    smtbmc yices,    Full,
+                      queues (3, 6, VC0)       whose barrier is met is still met in the     k-induction 2    fails on
+                                               next cycle. A request that becomes its                        the present
+                                               queue's candidate at its enqueue behind an                    refresh
+                                               outstanding posted request keeps its barrier
+                                               and is judged unmet
+formal.replay         ``gsw_replay``, full     A purge moves the head to the end of exactly smtbmc bitwuzla, Full
+                      size, at most three TLPs the acknowledged TLP. The write, start, tail k-induction 1
+                      unacknowledged           and head pointers and the room follow a
+                                               reference store, and the end index holds
+                                               the end of every stored TLP
 ===================== ======================== ============================================ ================ ==========
 
 The banks of the free list and the queues of the ordering counts are copies of
-one generate body, so two of each are proved. The counts alone do not keep a
-met barrier met: the egress compares 12-bit counts, and the queue manager
-refreshes the barrier of a waiting candidate, which no proof covers yet. The
-replay store has no proof yet either.
+one generate body, so two of each are proved.
+
+In formal.qm_barrier a barrier is judged against the retired and the enqueue
+counts, as :doc:`architecture` 1.5 specifies. The proof watches one engine of
+the whole queue manager and follows a request only while it stays the
+candidate it became at its enqueue. The link store's read data and grants are
+left free, so the other engines drop out and a fetched entry may hold any
+value. The refresh of the present RTL fails the first property, as the known
+issues state, while the second holds. In simulation the first property is
+checked for every request and completion queue of every engine, and the second
+for a queue picked at random each time the tracked requests are gone.
+
+formal.replay compares the store with a reference that keeps the end of each
+stored TLP by sequence number. Its window of three unacknowledged TLPs is what
+keeps the proof small. The pointers never read the replay RAM or the
+realigner, so the RAM's read data and the replay busy flag are left free. In
+simulation the same properties run with the window open to 4,095 TLPs on the
+store of every port, and the index is checked for the two oldest stored TLPs.
 
 The proofs assume the interface rules below, which the bound properties assert
 in simulation.
@@ -328,6 +365,11 @@ Unit             Rule
                  and at most once a cycle.
 ``gsw_qm_order`` A posted removal follows its enqueue and removals of a queue keep its order. A
                  source has at most 256 posted requests outstanding to one destination and VC.
+``gsw_qm``       As for ``gsw_qm_order``.
+``gsw_replay``   Beats come as whole TLPs of the stored length given at the start (4 to 134 DWs),
+                 numbered in order from 0 after a flush. A TLP starts only with room for it and
+                 outside a replay. An acknowledgement names a stored TLP later than the last
+                 one acknowledged. A replay starts only between TLPs, with no purge in progress.
 ================ ================================================================================
 
 5.7 Coverage
