@@ -291,6 +291,12 @@ nullified because its own data did not arrive in time, the engine drops every
 later TLP it has issued but not started, returns their credits, and every queue
 of that egress rewinds its issue pointer to its head.
 
+The engine reads a cell only once the ingress has written it. An ingress that
+ends early closes the list with one filler cell and writes no link entry after
+it, so while the source still names that TLP the chase and the reads stop at
+its written count. The beat that closes a nullified TLP carries no cell,
+because the engine's data FIFO may be empty at that point.
+
 1.6.1 Issue Pipeline
 --------------------
 

@@ -468,6 +468,11 @@ A TLP may be sent while it is still being received (cut-through). If its
 received copy then fails, the copy sent on is nullified and not sent again. A
 TLP that was nullified at the egress for any other reason is sent again.
 
+A TLP nullified at the egress may end before its full length. Its DWs after the
+last cell sent are zero, and it ends with ``nullify`` set and the LCRC register
+itself (3.3) computed over the DWs sent, whatever the cells held. No byte of a
+cell that the ingress has not written is sent, in a nullified TLP or any other.
+
 A TLP leaves the switch when the transmit path of its egress port takes it from
 the buffer slice. That path holds at most 16 beats (512 bytes) that the PHY has
 not yet taken. When LinkUp of the port falls, the TLPs in the path are discarded

@@ -62,6 +62,8 @@ unsupported                Unclaimed addresses, absent devices, broadcast after 
 credit_example             Worked example: the 102nd request goes out, the 103rd waits for UpdateFC
 credit_backpressure        Partners withhold credits under load
 lcrc_replay                Bad LCRC in both directions, Nak and replay
+lcrc_replay_s7             ``lcrc_replay`` on seed 7, where a TLP nullified on port 0 closed while
+                           the read engine held no cell
 reset_traffic              Core reset in mid-traffic, an AXI access in the first cycle after it
 axi_access                 Register reads and writes, strobes, SLVERR, a write meeting a
                            configuration write on one register

@@ -174,10 +174,12 @@ module gsw_egr_fetch
   logic       link_granted;
   logic       link_rsp;
   ing_prog_t  ch_prog;
+  logic       ch_named;
   logic       ch_complete;
   logic       ch_link_ready;
   logic       ch_push;
   logic       ch_done;
+  logic [CELL_CNT_W:0] link_next_base;
   logic [CELL_CNT_W:0] link_group_end;
   logic       addr_full;
   logic       addr_empty;
@@ -188,16 +190,22 @@ module gsw_egr_fetch
   assign ch_ctx    = ctx_q[ctx_ch_q];
   assign ch_active = ctx_chase_left_q != '0;
   assign ch_prog   = prog_i[ch_ctx.src];
-  assign ch_complete = !(ch_prog.active && (ch_prog.idx == ch_ctx.idx));
+  assign ch_named  = ch_prog.idx == ch_ctx.idx;
+  assign ch_complete = !(ch_prog.active && ch_named);
 
   // The link entry of a group is written once the next group is complete.
   // It is read while the group is still being chased, one group ahead, so
   // the cell reads run on across the group boundary without a bubble.
-  assign link_group_end = (CELL_CNT_W + 1)'(link_base_q) + (CELL_CNT_W + 1)'(2 * GROUP_CELLS);
-  assign link_has_next  = ((CELL_CNT_W + 1)'(link_base_q) + (CELL_CNT_W + 1)'(GROUP_CELLS))
-                          < (CELL_CNT_W + 1)'(ch_ctx.cells);
+  assign link_next_base = (CELL_CNT_W + 1)'(link_base_q) + (CELL_CNT_W + 1)'(GROUP_CELLS);
+  assign link_group_end = link_next_base + (CELL_CNT_W + 1)'(GROUP_CELLS);
+  assign link_has_next  = link_next_base < (CELL_CNT_W + 1)'(ch_ctx.cells);
+
+  // An ingress that ended early closed its list with one filler cell and
+  // wrote no link entry after it. While the source still names the TLP, the
+  // chase and the reads stop at its written count.
   assign ch_link_ready  = ch_complete
-                       || ((CELL_CNT_W + 1)'(ch_prog.cells_written) >= link_group_end);
+                          ? (!ch_named || ((CELL_CNT_W + 1)'(ch_prog.cells_written) > link_next_base))
+                          : ((CELL_CNT_W + 1)'(ch_prog.cells_written) >= link_group_end);
   assign link_issue     = ch_active && ch_loaded_q && !ch_next_valid_q && !link_req_q
                        && (link_pipe_q == '0) && link_has_next && ch_link_ready;
 
@@ -333,8 +341,7 @@ module gsw_egr_fetch
 
   assign cell_granted = cell_req_q && cell_rd_gnt_i;
   assign rd_prog      = prog_i[addr_head.src];
-  assign rd_written   = !(rd_prog.active && (rd_prog.idx == addr_head.idx))
-                     || (rd_prog.cells_written > addr_head.number);
+  assign rd_written   = (rd_prog.idx != addr_head.idx) || (rd_prog.cells_written > addr_head.number);
 
   always_comb begin
     data_inflight = $bits(data_inflight)'(cell_req_q);

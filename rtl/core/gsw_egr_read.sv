@@ -253,10 +253,13 @@ module gsw_egr_read
         end
       end
       ST_CELLS: begin
+        // The closing beat of a nullified TLP carries no cell. The data FIFO
+        // may be empty then, and its head slot was never written.
         if (end_now) begin
           xfer_valid   = 1'b1;
           xfer.last    = 1'b1;
           xfer.nullify = 1'b1;
+          xfer.data    = '0;
         end else if (!data_empty) begin
           xfer_valid = !last_cell || (fin_good && !free_full);
           xfer.last  = last_cell;
@@ -844,5 +847,7 @@ module gsw_egr_read
               !(head_discard_q.valid && ret_discard && (count_q != '0) && !walk_step && !pnull_q))
   `GSW_ASSERT(free_has_entry, !free_pop || !free_empty)
   `GSW_ASSERT(stream_behind_issue, str_count_q <= count_q)
+  `GSW_ASSERT(cell_beat_has_cell, !(xfer_valid && !xfer.hdr && !xfer.nullify) || data_valid)
+  `GSW_ASSERT(cell_data_known, !(xfer_valid && !xfer.hdr) || !$isunknown(xfer.data))
 
 endmodule
