@@ -179,6 +179,7 @@ module gsw_egr_fetch
   logic       ch_link_ready;
   logic       ch_push;
   logic       ch_done;
+  logic [CELL_CNT_W:0] ch_written;
   logic [CELL_CNT_W:0] link_next_base;
   logic [CELL_CNT_W:0] link_group_end;
   logic       addr_full;
@@ -203,9 +204,9 @@ module gsw_egr_fetch
   // An ingress that ended early closed its list with one filler cell and
   // wrote no link entry after it. While the source still names the TLP, the
   // chase and the reads stop at its written count.
-  assign ch_link_ready  = ch_complete
-                          ? (!ch_named || ((CELL_CNT_W + 1)'(ch_prog.cells_written) > link_next_base))
-                          : ((CELL_CNT_W + 1)'(ch_prog.cells_written) >= link_group_end);
+  assign ch_written     = (CELL_CNT_W + 1)'(ch_prog.cells_written);
+  assign ch_link_ready  = ch_complete ? (!ch_named || (ch_written > link_next_base))
+                                      : (ch_written >= link_group_end);
   assign link_issue     = ch_active && ch_loaded_q && !ch_next_valid_q && !link_req_q
                        && (link_pipe_q == '0) && link_has_next && ch_link_ready;
 
@@ -335,13 +336,12 @@ module gsw_egr_fetch
   egr_data_t  data_push_val;
   logic [$clog2(DATA_DEPTH+1)-1:0] data_count;
   logic [$clog2(DATA_DEPTH+1)-1:0] data_inflight;
-  ing_prog_t  rd_prog;
   logic       rd_written;
   logic       cell_load;
 
   assign cell_granted = cell_req_q && cell_rd_gnt_i;
-  assign rd_prog      = prog_i[addr_head.src];
-  assign rd_written   = (rd_prog.idx != addr_head.idx) || (rd_prog.cells_written > addr_head.number);
+  assign rd_written   = (prog_i[addr_head.src].idx != addr_head.idx)
+                     || (prog_i[addr_head.src].cells_written > addr_head.number);
 
   always_comb begin
     data_inflight = $bits(data_inflight)'(cell_req_q);
