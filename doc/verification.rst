@@ -142,7 +142,36 @@ dll_limits                 Ack latency and replay timer limits at two settings e
 completer_hold             Back-to-back configuration and locked reads while port 0 holds
                            completion credits
 port_arb_weights           Port arbitration shares at equal and unequal weights
+order_wrap_read            A read from port 3 to port 5 waits for non-posted header credits while
+                           10,000 one-DW writes from port 3 to port 5 pass it. Once the credits
+                           return it leaves once, after every earlier write, and its completion
+                           comes back. Port counters and the returned credits are checked
+order_wrap_reads           As ``order_wrap_read``, with two more reads queued behind the held one
+order_wrap_cpl             As ``order_wrap_reads``, with completions held by completion header
+                           credits
+order_wrap_stale           Reads queued behind a held read while 4,095, 3,968 and 3,840 writes
+                           pass them, so that their barriers trail the retired count by 1, 128 and
+                           256 modulo 4,096. No write is outstanding when the credits return, and
+                           every read must leave
+order_pairs                Writes from port 3 to port 5, each with a read right behind it on the
+                           link, while port 5's partner returns posted credits slowly
+qm_enqueue_sweep           One more TLP sent from port 3 to port 5 0 to 23 cycles after a burst to
+                           the same queue (one write, two writes, a 256-byte write or one read), so
+                           that it is enqueued around the issue of the last TLP of the burst
+qm_underrun_rewind         Long writes from port 3, paced at one beat in four, underrun at port 5
+                           and are resent, each with a one-DW write behind it in its queue, while
+                           ports 1 and 2 keep port 5 busy
+qm_flush_sweep             Port 5's link falls 0 to 15 cycles after the first TLP of a stream of
+                           writes and reads from port 3 reaches it, once for each delay. Writes
+                           left behind are dropped and counted, reads are completed with UR
+qm_all_ports_fetch         One-DW writes at line rate from every port to every other port in turn
 ========================== ===========================================================================
+
+Every test from ``order_wrap_read`` to ``qm_flush_sweep`` ends with a probe
+of the credit window of port 5's partner. While the partner holds back its
+releases of one class, the switch must send exactly as many TLPs of that class
+as the partner has header credits, so a credit lost or returned twice by the
+credit gate is seen.
 
 5.3 Unit Tests
 ==============

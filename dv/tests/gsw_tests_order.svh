@@ -1,0 +1,415 @@
+// ============================================================================
+// gsw_tests_order.svh : ordering and issue pipeline tests
+// ============================================================================
+
+// ============================================================================
+// Settings
+// ============================================================================
+// Reads or completions from port 3 to port 5 wait for the credits of port 5's
+// partner while one-DW writes from port 3 to port 5 pass them.
+localparam int        ORDER_SOURCE      = 3;
+localparam int        ORDER_TARGET      = 5;
+localparam int        ORDER_LEAD_WRITES = 16;
+localparam int        ORDER_PASSING     = 10000;
+localparam int        ORDER_COUNT_RANGE = 4096;
+localparam bit [7:0]  ORDER_TAG         = 8'hE0;
+localparam bit [7:0]  PROBE_TAG         = 8'h40;
+
+// Partner advertisement by default
+localparam int        PARTNER_PH        = 64;
+localparam int        PARTNER_NPH       = 32;
+
+// ============================================================================
+// Helpers
+// ============================================================================
+// A one-DW write, a one-DW read or a completion with one DW, known by its tag
+function automatic gsw_tlp order_request(input tlp_class_e cls, input int source,
+                                         input int target, input bit [7:0] tag);
+  case (cls)
+    CLASS_P:  return make_write(source, target, 1);
+    CLASS_NP: return tlp_mem_read(target_address(target, 1), 1, source_rid(source), tag);
+    default:  return tlp_completion(source_rid(source), STATUS_SC, source_rid(target), tag, 7'h0,
+                                    12'd4, pattern(1, {24'h0C_DE00, tag}));
+  endcase
+endfunction
+
+task automatic order_writes(input int count);
+  for (int index = 0; index < count; index++) begin
+    partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 1));
+  end
+endtask
+
+// TLPs of one class and source seen at a port, of one tag or of any
+function automatic int order_seen(input int port, input tlp_class_e cls, input int source,
+                                  input int tag = -1);
+  int count;
+  count = 0;
+  for (int index = 0; index < model_env.egress_log[port].size(); index++) begin
+    gsw_model_pkg::gsw_ref_tlp seen;
+    seen = model_env.egress_log[port][index];
+    if (seen.klass() == cls && seen.order_id() == source_rid(source) &&
+        (tag < 0 || seen.tag() == 8'(tag))) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// Writes enqueued after request index, which a barrier recorded at its enqueue lags
+function automatic int order_writes_after(input int gaps[$], input int index);
+  int count;
+  count = 0;
+  for (int later = index; later < gaps.size(); later++) count += gaps[later];
+  return count;
+endfunction
+
+// While the target's partner holds back its releases, the switch must send
+// exactly the partner's header credits of one class. A credit leaked or
+// returned twice by the credit gate shows as one TLP too few or too many.
+task automatic probe_window(input int source, input int target, input tlp_class_e cls,
+                            input int window);
+  int sent_before;
+  int sent;
+  settle(20000);
+  wait_cycles(200);
+  partners[target].withhold[0][int'(cls)] = 1'b1;
+  sent_before = order_seen(target, cls, source);
+  for (int index = 0; index <= window; index++) begin
+    partners[source].send(order_request(cls, source, target, PROBE_TAG + 8'(index)));
+  end
+  wait_cycles(2000 + 20 * window);
+  sent = order_seen(target, cls, source) - sent_before;
+  $display("FIGURE: %0d of %0d class %0d TLPs sent to port %0d on %0d header credits", sent,
+           window + 1, int'(cls), target, window);
+  if (sent != window) begin
+    tb_error($sformatf("port %0d sent %0d class %0d TLPs on a window of %0d header credits",
+                       target, sent, int'(cls), window));
+  end
+  partners[target].withhold[0][int'(cls)] = 1'b0;
+  partners[target].release_held(0, cls);
+  model_close(20000);
+endtask
+
+// ============================================================================
+// Held requests passed by writes
+// ============================================================================
+// Each request left once and each read had its completion back, no write was
+// lost, the port counters agree and every credit is back
+task automatic order_check_end(input tlp_class_e cls, input int requests, input int writes,
+                               input longint cleared_cycle);
+  int          replies;
+  int          total;
+  logic [31:0] stall;
+  logic [15:0] stall_register;
+
+  for (int index = 0; index < requests; index++) begin
+    int sent;
+    sent = order_seen(ORDER_TARGET, cls, ORDER_SOURCE, ORDER_TAG + index);
+    if (sent != 1) begin
+      tb_error($sformatf("request %0d (tag %02h) left port %0d %0d times", index,
+                         ORDER_TAG + index, ORDER_TARGET, sent));
+    end
+    if (cls == CLASS_NP) begin
+      sent = order_seen(ORDER_SOURCE, CLASS_CPL, ORDER_TARGET, ORDER_TAG + index);
+      if (sent != 1) begin
+        tb_error($sformatf("read %0d (tag %02h) had %0d completions back at port %0d", index,
+                           ORDER_TAG + index, sent, ORDER_SOURCE));
+      end
+    end
+  end
+  total = order_seen(ORDER_TARGET, CLASS_P, ORDER_SOURCE);
+  if (total != writes) begin
+    tb_error($sformatf("port %0d received %0d of %0d writes", ORDER_TARGET, total, writes));
+  end
+
+  // Port counters since the clear
+  replies = (cls == CLASS_NP) ? requests : 0;
+  total   = writes + requests;
+  expect_register(port_register(ORDER_SOURCE, PORT_TLP_RX), 32'(total), "TLP_RX of the source");
+  expect_register(port_register(ORDER_TARGET, PORT_TLP_TX), 32'(total), "TLP_TX of the target");
+  expect_register(port_register(ORDER_TARGET, PORT_TLP_RX), 32'(replies),
+                  "TLP_RX of the target");
+  expect_register(port_register(ORDER_SOURCE, PORT_TLP_TX), 32'(replies),
+                  "TLP_TX of the source");
+  expect_register(port_register(ORDER_TARGET, PORT_POSTED_DROP), 32'h0, "POSTED_DROP");
+  expect_register(port_register(ORDER_TARGET, PORT_CPL_DROP), 32'h0, "CPL_DROP");
+  expect_register(port_register(ORDER_SOURCE, PORT_REPLAY), 32'h0, "REPLAY of the source");
+  expect_register(port_register(ORDER_TARGET, PORT_REPLAY), 32'h0, "REPLAY of the target");
+
+  // Header stall of the held class, counted only while it waited
+  stall_register = PORT_STALL_FIRST + 16'(8 * int'(cls));
+  axi_read(port_register(ORDER_TARGET, stall_register), stall);
+  $display("FIGURE: %0d cycles stalled on %s header credits at port %0d", stall,
+           cls == CLASS_NP ? "non-posted" : "completion", ORDER_TARGET);
+  if (stall == 0 || longint'(stall) > longint'(cycle) - cleared_cycle) begin
+    tb_error($sformatf("header stall counter %0d after %0d cycles with the requests held", stall,
+                       longint'(cycle) - cleared_cycle));
+  end
+
+  check_credits_restored();
+  probe_window(ORDER_SOURCE, ORDER_TARGET, cls, 1);
+endtask
+
+// Request i is followed by gaps[i] writes. Request 0 takes the partner's only
+// header credit of its class, so the next one waits as the queue's candidate
+// with the rest behind it. The credits return once every write has arrived.
+task automatic order_pass_run(input tlp_class_e cls, input int gaps[$]);
+  int     writes;
+  int     sent;
+  longint cleared_cycle;
+
+  partners[ORDER_TARGET].set_credits(0, cls, 1, 8);
+  partners[ORDER_TARGET].withhold[0][int'(cls)] = 1'b1;
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  settle(20000);
+  axi_write(AXI_COUNTER_CLEAR, 32'h0000_0001);
+  cleared_cycle = longint'(cycle);
+
+  writes = 0;
+  foreach (gaps[index]) begin
+    partners[ORDER_SOURCE].send(order_request(cls, ORDER_SOURCE, ORDER_TARGET,
+                                              ORDER_TAG + 8'(index)));
+    order_writes(gaps[index]);
+    writes += gaps[index];
+  end
+  for (int index = 1; index < gaps.size(); index++) begin
+    int after;
+    after = order_writes_after(gaps, index);
+    $display("NOTE  request %0d: %0d writes enqueued after it, %0d short of a multiple of %0d",
+             index, after, (ORDER_COUNT_RANGE - after % ORDER_COUNT_RANGE) % ORDER_COUNT_RANGE,
+             ORDER_COUNT_RANGE);
+  end
+
+  // Every write passes the held requests
+  wait_delivered(ORDER_TARGET, 1 + writes, 8 * writes + 20000);
+  wait_cycles(500);
+  sent = order_seen(ORDER_TARGET, CLASS_P, ORDER_SOURCE);
+  $display("FIGURE: %0d of %0d writes passed %0d held requests", sent, writes, gaps.size() - 1);
+  if (sent != writes) begin
+    tb_error($sformatf("%0d of %0d writes reached port %0d past the held requests", sent, writes,
+                       ORDER_TARGET));
+  end
+  sent = order_seen(ORDER_TARGET, cls, ORDER_SOURCE);
+  if (sent != 1) begin
+    tb_error($sformatf("%0d requests reached port %0d on one header credit", sent,
+                       ORDER_TARGET));
+  end
+
+  // Credits return with no write outstanding, and every held request must leave
+  partners[ORDER_TARGET].withhold[0][int'(cls)] = 1'b0;
+  partners[ORDER_TARGET].release_held(0, cls);
+  model_close(40000);
+  order_check_end(cls, gaps.size(), writes, cleared_cycle);
+endtask
+
+// One read held while 10,000 writes pass
+task automatic test_order_wrap_read();
+  order_pass_run(CLASS_NP, {ORDER_LEAD_WRITES, ORDER_PASSING});
+endtask
+
+// The held read with two more queued behind it
+task automatic test_order_wrap_reads();
+  order_pass_run(CLASS_NP, {ORDER_LEAD_WRITES, 0, 0, ORDER_PASSING});
+endtask
+
+// Completions held by completion credits, two queued behind the first
+task automatic test_order_wrap_cpl();
+  order_pass_run(CLASS_CPL, {ORDER_LEAD_WRITES, 0, 0, ORDER_PASSING});
+endtask
+
+// Reads behind the held one see 4,095, 3,968 and 3,840 writes pass, so their
+// recorded barriers trail the retired count by 1, 128 and 256 modulo 4,096
+task automatic test_order_wrap_stale();
+  order_pass_run(CLASS_NP, {ORDER_LEAD_WRITES, 0, 127, 128, 3840});
+endtask
+
+// ============================================================================
+// Reads right behind writes
+// ============================================================================
+// Port 5's partner returns posted credits slowly, so each write from port 3
+// waits while the read right behind it on the link is enqueued and judged.
+task automatic test_order_pairs();
+  partners[ORDER_TARGET].set_credits(0, CLASS_P, 2, 16);
+  partners[ORDER_TARGET].release_delay = 60;
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  for (int pair = 0; pair < 200; pair++) begin
+    while (partners[ORDER_SOURCE].tx_q.size() > 8) @(posedge clk);
+    partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 1 + $urandom_range(15)));
+    partners[ORDER_SOURCE].send(make_read(ORDER_SOURCE, ORDER_TARGET, 1));
+    if (pair % 16 == 15) wait_cycles($urandom_range(400));
+  end
+  model_close(60000);
+  check_credits_restored();
+  probe_window(ORDER_SOURCE, ORDER_TARGET, CLASS_P, 2);
+  probe_window(ORDER_SOURCE, ORDER_TARGET, CLASS_NP, PARTNER_NPH);
+endtask
+
+// ============================================================================
+// Enqueues against issues of one queue
+// ============================================================================
+// The first TLPs of a shape go to an empty queue, and one more follows after
+// a delay swept a cycle at a time, so that it is enqueued in every cycle
+// around the issue of the last one: with one unissued entry, with the
+// candidate issuing and its successor last, behind a long write in flight,
+// and on a non-posted queue.
+task automatic enqueue_shape(input int shape);
+  case (shape)
+    0: partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 1));
+    1: begin
+      partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 1));
+      partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 1));
+    end
+    2: partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 64));
+    default: partners[ORDER_SOURCE].send(make_read(ORDER_SOURCE, ORDER_TARGET, 1));
+  endcase
+endtask
+
+task automatic test_qm_enqueue_sweep();
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  for (int shape = 0; shape < 4; shape++) begin
+    for (int delay = 0; delay < 24; delay++) begin
+      enqueue_shape(shape);
+      wait_cycles(delay);
+      if (shape == 3) partners[ORDER_SOURCE].send(make_read(ORDER_SOURCE, ORDER_TARGET, 1));
+      else partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 1));
+      settle(4000);
+    end
+  end
+  model_close(20000);
+  check_credits_restored();
+  probe_window(ORDER_SOURCE, ORDER_TARGET, CLASS_P, PARTNER_PH);
+  probe_window(ORDER_SOURCE, ORDER_TARGET, CLASS_NP, PARTNER_NPH);
+endtask
+
+// ============================================================================
+// Underrun and rewind
+// ============================================================================
+// Port 3 sends one TLP beat in four, so its long writes to port 5 are cut
+// through ahead of their data and underrun. A one-DW write follows each of
+// them into the same queue while it is in flight, and ports 1 and 2 keep
+// other queues of port 5 issuing, so a rewind meets TLPs in every stage.
+task automatic test_qm_underrun_rewind();
+  longint unsigned nullified;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  nullified = partners[ORDER_TARGET].rx_nullified;
+
+  partners[ORDER_SOURCE].tlp_beat_gap = 3;
+  for (int length = 8; length <= 128; length += 8) begin
+    partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, length));
+    partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 1));
+  end
+  while (!partners[ORDER_SOURCE].idle()) begin
+    for (int port = 1; port <= 2; port++) begin
+      if (partners[port].tx_q.size() < 4) begin
+        partners[port].send(make_write(port, ORDER_TARGET, 1 + $urandom_range(3)));
+      end
+    end
+    @(posedge clk);
+  end
+  partners[ORDER_SOURCE].tlp_beat_gap = 0;
+  model_close(60000);
+
+  nullified = partners[ORDER_TARGET].rx_nullified - nullified;
+  $display("FIGURE: port 5 received %0d nullified copies", nullified);
+  if (nullified == 0) tb_error("no TLP to port 5 was nullified, so no rewind was exercised");
+  check_credits_restored();
+  probe_window(ORDER_SOURCE, ORDER_TARGET, CLASS_P, PARTNER_PH);
+endtask
+
+// ============================================================================
+// Flush against the issue pipeline
+// ============================================================================
+// Port 5's link falls 0 to 15 cycles after the first TLP of a stream of
+// writes and reads from port 3 reaches it, so the flush meets TLPs in every
+// stage of the issue pipeline. Writes left behind are dropped and counted,
+// and reads are answered with Unsupported Request.
+task automatic test_qm_flush_sweep();
+  logic [31:0] posted_before;
+  int          drops_before;
+  int          cut_before;
+  int          drops;
+  int          cut;
+  bit          ok;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  axi_read(port_reg(ORDER_TARGET, PORT_POSTED_DROP), posted_before);
+  drops_before = model_env.sb.egress_drops(ORDER_TARGET, gsw_model_pkg::DROP_PORT_POSTED);
+  cut_before   = model_env.sb.egress_drops(ORDER_TARGET, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
+
+  for (int offset = 0; offset < 16; offset++) begin
+    int first;
+    first = model_env.sb.delivered[ORDER_TARGET];
+    for (int index = 0; index < 12; index++) begin
+      partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 1 + index % 4));
+      partners[ORDER_SOURCE].send(make_read(ORDER_SOURCE, ORDER_TARGET, 1));
+    end
+    wait_delivered(ORDER_TARGET, first + 1, 4000);
+    wait_cycles(offset);
+    phys[ORDER_TARGET].link_down(100);
+    wait_links_active(8'(1 << ORDER_TARGET), 20000, ok);
+    if (!ok) return;
+    settle(20000);
+  end
+  model_close(60000);
+
+  drops = model_env.sb.egress_drops(ORDER_TARGET, gsw_model_pkg::DROP_PORT_POSTED) - drops_before;
+  cut   = model_env.sb.egress_drops(ORDER_TARGET, gsw_model_pkg::DROP_PORT_POSTED, 1'b1) -
+          cut_before;
+  check_counter_rise(port_reg(ORDER_TARGET, PORT_POSTED_DROP), posted_before, drops, cut,
+                     "POSTED_DROP of port 5");
+  check_credits_restored();
+  probe_window(ORDER_SOURCE, ORDER_TARGET, CLASS_P, PARTNER_PH);
+endtask
+
+// ============================================================================
+// Link store reads on every port
+// ============================================================================
+// One-DW writes at line rate from every port to every other port in turn
+task automatic test_qm_all_ports_fetch();
+  bring_up();
+  keep_received(1'b0);
+  partners[0].keep_rx = 1'b0;
+
+  for (int step = 0; step < 3000; step++) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (partners[port].tx_q.size() < 8) begin
+        partners[port].send(make_write(port, (port + 1 + step % (NUM_PORTS - 1)) % NUM_PORTS, 1));
+      end
+    end
+    @(posedge clk);
+  end
+  model_close(60000);
+  check_credits_restored();
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+task automatic gsw_run_order_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "order_wrap_read":     `GSW_TEST(test_order_wrap_read())
+    "order_wrap_reads":    `GSW_TEST(test_order_wrap_reads())
+    "order_wrap_cpl":      `GSW_TEST(test_order_wrap_cpl())
+    "order_wrap_stale":    `GSW_TEST(test_order_wrap_stale())
+    "order_pairs":         `GSW_TEST(test_order_pairs())
+    "qm_enqueue_sweep":    `GSW_TEST(test_qm_enqueue_sweep())
+    "qm_underrun_rewind":  `GSW_TEST(test_qm_underrun_rewind())
+    "qm_flush_sweep":      `GSW_TEST(test_qm_flush_sweep())
+    "qm_all_ports_fetch":  `GSW_TEST(test_qm_all_ports_fetch())
+    default:               found = 1'b0;
+  endcase
+endtask
