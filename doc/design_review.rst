@@ -18,15 +18,15 @@ the README and the known issues.
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | ID   | Failing case                                 | Severity  | Fix                                          | Covered by                         |
 +======+==============================================+===========+==============================================+====================================+
-| R1   | A queue's head stayed busy until its TLP's   | high      | An issue pointer runs ahead of the commit    | throughput; issue-pipeline model   |
-|      | last beat, so one queue sent a TLP every 16  |           | head with up to eight TLPs in flight per     |                                    |
+| R1   | A queue's head stayed busy until its TLP's   | high      | An issue pointer runs ahead of the commit    | throughput; issue-pipeline model;  |
+|      | last beat, so one queue sent a TLP every 16  |           | head with up to eight TLPs in flight per     | qm_underrun_rewind                 |
 |      | cycles and permutation traffic of 256-byte   |           | egress. An underrun nullifies, drops later   |                                    |
 |      | writes reached about 70% of offered beats.   |           | issued TLPs, returns their credits and       |                                    |
 |      |                                              |           | rewinds.                                     |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| R2   | The successor of an in-flight head was read  | high      | A successor register per queue, loaded from  | mem_write; issue-pipeline model    |
-|      | at issue, so a TLP enqueued later behind it  |           | the link store or from a later enqueue onto  | (planted fault caught as deadlock) |
-|      | was lost with its cells and credits.         |           | the last issued entry.                       |                                    |
+| R2   | The successor of an in-flight head was read  | high      | A successor register per queue, loaded from  | mem_write; qm_enqueue_sweep;       |
+|      | at issue, so a TLP enqueued later behind it  |           | the link store or from a later enqueue onto  | issue-pipeline model (planted      |
+|      | was lost with its cells and credits.         |           | the last issued entry.                       | fault caught as deadlock)          |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | R3   | An enqueue wrote the new entry and the old   | high      | A separate link store per partition, so the  | small_write_flood; flood and       |
 |      | tail's link into one RAM, 1.09 writes a      |           | header RAM and the link store each see one   | desc_burst (buffer unit)           |
@@ -109,8 +109,8 @@ the README and the known issues.
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | P1   | An underrun at cycle t while the next entry  | high      | Every stage drops its TLP on a freeze or a   | issue-pipeline model (planted      |
 |      | of the same queue sat in the issue stage:    |           | change of flush, and the issue stage also on | fault caught as an invariant);     |
-|      | that entry was still pushed, issued and      |           | a VC that is not ready. Nothing is consumed  | assertion no_issue_when_frozen     |
-|      | consumed in cycle t, outside the engine's    |           | or issued before the issue stage, and a push |                                    |
+|      | that entry was still pushed, issued and      |           | a VC that is not ready. Nothing is consumed  | assertion no_issue_when_frozen;    |
+|      | consumed in cycle t, outside the engine's    |           | or issued before the issue stage, and a push | qm_underrun_rewind                 |
 |      | drop list, so it was sent ahead of the       |           | in the cycle a walk starts is part of that   |                                    |
 |      | resent TLP or issued twice with its credits  |           | walk.                                        |                                    |
 |      | consumed twice.                              |           |                                              |                                    |

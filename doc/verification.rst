@@ -153,6 +153,10 @@ order_wrap_stale           Reads queued behind a held read while 4,095, 3,968 an
                            pass them, so that their barriers trail the retired count by 1, 128 and
                            256 modulo 4,096. No write is outstanding when the credits return, and
                            every read must leave
+order_wrap_queued          As ``order_wrap_reads``, with the credits returned once 3,996 writes
+                           have passed the reads behind the held one and about 400 are still to
+                           come, so that those reads may be delayed until the writes outstanding
+                           then have left. Every read must leave
 order_pairs                Writes from port 3 to port 5, each with a read right behind it on the
                            link, while port 5's partner returns posted credits slowly
 qm_enqueue_sweep           One more TLP sent from port 3 to port 5 0 to 23 cycles after a burst to

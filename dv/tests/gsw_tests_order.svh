@@ -152,8 +152,10 @@ endtask
 
 // Request i is followed by gaps[i] writes. Request 0 takes the partner's only
 // header credit of its class, so the next one waits as the queue's candidate
-// with the rest behind it. The credits return once every write has arrived.
-task automatic order_pass_run(input tlp_class_e cls, input int gaps[$]);
+// with the rest behind it. The credits return once every write has arrived,
+// or once a given number of them has while the rest are still queued.
+task automatic order_pass_run(input tlp_class_e cls, input int gaps[$],
+                              input int release_at = -1);
   int     writes;
   int     sent;
   longint cleared_cycle;
@@ -182,12 +184,17 @@ task automatic order_pass_run(input tlp_class_e cls, input int gaps[$]);
              ORDER_COUNT_RANGE);
   end
 
-  // Every write passes the held requests
-  wait_delivered(ORDER_TARGET, 1 + writes, 8 * writes + 20000);
-  wait_cycles(500);
+  // Writes pass the held requests
+  if (release_at < 0) begin
+    release_at = writes;
+    wait_delivered(ORDER_TARGET, 1 + writes, 8 * writes + 20000);
+    wait_cycles(500);
+  end else begin
+    wait_delivered(ORDER_TARGET, 1 + release_at, 8 * release_at + 20000);
+  end
   sent = order_seen(ORDER_TARGET, CLASS_P, ORDER_SOURCE);
   $display("FIGURE: %0d of %0d writes passed %0d held requests", sent, writes, gaps.size() - 1);
-  if (sent != writes) begin
+  if (sent < release_at) begin
     tb_error($sformatf("%0d of %0d writes reached port %0d past the held requests", sent, writes,
                        ORDER_TARGET));
   end
@@ -197,7 +204,7 @@ task automatic order_pass_run(input tlp_class_e cls, input int gaps[$]);
                        ORDER_TARGET));
   end
 
-  // Credits return with no write outstanding, and every held request must leave
+  // Credits return, and every held request must leave
   partners[ORDER_TARGET].withhold[0][int'(cls)] = 1'b0;
   partners[ORDER_TARGET].release_held(0, cls);
   model_close(40000);
@@ -223,6 +230,14 @@ endtask
 // recorded barriers trail the retired count by 1, 128 and 256 modulo 4,096
 task automatic test_order_wrap_stale();
   order_pass_run(CLASS_NP, {ORDER_LEAD_WRITES, 0, 127, 128, 3840});
+endtask
+
+// The credits return with 3,996 writes retired past the reads behind the held
+// one and about 400 more still queued, so their barriers trail the retired
+// count by 100 modulo 4,096 with more writes outstanding than that. They may
+// be delayed until those have retired but must then leave.
+task automatic test_order_wrap_queued();
+  order_pass_run(CLASS_NP, {ORDER_LEAD_WRITES, 0, 0, 4396}, ORDER_LEAD_WRITES + 3996);
 endtask
 
 // ============================================================================
@@ -405,6 +420,7 @@ task automatic gsw_run_order_test(input string name, output bit found);
     "order_wrap_reads":    `GSW_TEST(test_order_wrap_reads())
     "order_wrap_cpl":      `GSW_TEST(test_order_wrap_cpl())
     "order_wrap_stale":    `GSW_TEST(test_order_wrap_stale())
+    "order_wrap_queued":   `GSW_TEST(test_order_wrap_queued())
     "order_pairs":         `GSW_TEST(test_order_pairs())
     "qm_enqueue_sweep":    `GSW_TEST(test_qm_enqueue_sweep())
     "qm_underrun_rewind":  `GSW_TEST(test_qm_underrun_rewind())
