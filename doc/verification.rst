@@ -168,10 +168,13 @@ qm_underrun_rewind         Long writes from port 3, paced at one beat in four, u
 qm_flush_sweep             Port 5's link falls 0 to 15 cycles after the first TLP of a stream of
                            writes and reads from port 3 reaches it, once for each delay. Writes
                            left behind are dropped and counted, reads are completed with UR
+qm_contain_sweep           As ``qm_flush_sweep``, with containment of port 5 triggered by a
+                           malformed write from its partner in place of the link-down, and
+                           released once the flush is done
 qm_all_ports_fetch         One-DW writes at line rate from every port to every other port in turn
 ========================== ===========================================================================
 
-Every test from ``order_wrap_read`` to ``qm_flush_sweep`` ends with a probe
+Every test from ``order_wrap_read`` to ``qm_contain_sweep`` ends with a probe
 of the credit window of port 5's partner. While the partner holds back its
 releases of one class, the switch must send exactly as many TLPs of that class
 as the partner has header credits, so a credit lost or returned twice by the

@@ -345,22 +345,54 @@ endtask
 // ============================================================================
 // Flush against the issue pipeline
 // ============================================================================
-// Port 5's link falls 0 to 15 cycles after the first TLP of a stream of
-// writes and reads from port 3 reaches it, so the flush meets TLPs in every
-// stage of the issue pipeline. Writes left behind are dropped and counted,
-// and reads are answered with Unsupported Request.
-task automatic test_qm_flush_sweep();
+// The source has sent everything and nothing is owed. The partner of a
+// contained port is left out, because completions it made before the trigger
+// wait in it for the relink.
+task automatic wait_owed(input int unsigned timeout, input string step);
+  int unsigned waited;
+  waited = 0;
+  while (waited < timeout &&
+         !(model_env.sb.total_outstanding() == 0 && partners[ORDER_SOURCE].idle())) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(300);
+  if (model_env.sb.total_outstanding() == 0 && partners[ORDER_SOURCE].idle()) return;
+  tb_error($sformatf("%0d TLPs owed %s", model_env.sb.total_outstanding(), step));
+  tb_note(partners[ORDER_SOURCE].status());
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int index = 0; index < model_env.sb.pending[port].size() && index < 4; index++) begin
+      if (!model_env.sb.pending[port][index].optional) begin
+        tb_note($sformatf("port %0d owes %s (serial %0d)", port,
+                          model_env.sb.pending[port][index].sprint(),
+                          model_env.sb.pending[port][index].serial));
+      end
+    end
+  end
+endtask
+
+// Port 5 is flushed 0 to 15 cycles after the first TLP of a stream of writes
+// and reads from port 3 reaches it, so the flush meets TLPs in every stage of
+// the issue pipeline. Its link falls, or a malformed write from its partner
+// triggers containment, which is released once the flush is done. Writes left
+// behind are dropped and counted, and reads are completed with UR.
+task automatic flush_sweep(input bit contain);
   logic [31:0] posted_before;
+  logic [31:0] ur_before;
   int          drops_before;
   int          cut_before;
   int          drops;
   int          cut;
+  int          mark;
   bit          ok;
 
   bring_up();
   auto_complete_all(1'b1);
   keep_received(1'b0);
+  if (contain) set_dpc(ORDER_TARGET, 2'b01, 1'b0);
   axi_read(port_reg(ORDER_TARGET, PORT_POSTED_DROP), posted_before);
+  axi_read(AXI_INT_UR_CPL, ur_before);
+  mark         = model_env.egress_log[ORDER_SOURCE].size();
   drops_before = model_env.sb.egress_drops(ORDER_TARGET, gsw_model_pkg::DROP_PORT_POSTED);
   cut_before   = model_env.sb.egress_drops(ORDER_TARGET, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
 
@@ -373,9 +405,23 @@ task automatic test_qm_flush_sweep();
     end
     wait_delivered(ORDER_TARGET, first + 1, 4000);
     wait_cycles(offset);
-    phys[ORDER_TARGET].link_down(100);
+    tb_note($sformatf("port %0d flushed %0d cycles into the stream", ORDER_TARGET, offset));
+    if (contain) begin
+      send_next(ORDER_TARGET, bad_length_write(ORDER_TARGET, 0));
+      wait_owed(20000, "while contained");
+      tb_note($sformatf("port %0d released", ORDER_TARGET));
+      if (!model_env.model.contained[ORDER_TARGET]) begin
+        tb_error($sformatf("port %0d: no containment after the malformed write", ORDER_TARGET));
+      end
+      check_err_regs(ORDER_TARGET);
+      clear_err_status(ORDER_TARGET);
+      release_dpc(ORDER_TARGET);
+    end else begin
+      phys[ORDER_TARGET].link_down(100);
+    end
     wait_links_active(8'(1 << ORDER_TARGET), 20000, ok);
     if (!ok) return;
+    tb_note($sformatf("port %0d active again", ORDER_TARGET));
     settle(20000);
   end
   model_close(60000);
@@ -385,8 +431,18 @@ task automatic test_qm_flush_sweep();
           cut_before;
   check_counter_rise(port_reg(ORDER_TARGET, PORT_POSTED_DROP), posted_before, drops, cut,
                      "POSTED_DROP of port 5");
+  check_counter_rise(AXI_INT_UR_CPL, ur_before, status_since(ORDER_SOURCE, mark, STATUS_UR), 0,
+                     "INT_UR_CPL");
   check_credits_restored();
   probe_window(ORDER_SOURCE, ORDER_TARGET, CLASS_P, PARTNER_PH);
+endtask
+
+task automatic test_qm_flush_sweep();
+  flush_sweep(1'b0);
+endtask
+
+task automatic test_qm_contain_sweep();
+  flush_sweep(1'b1);
 endtask
 
 // ============================================================================
@@ -425,6 +481,7 @@ task automatic gsw_run_order_test(input string name, output bit found);
     "qm_enqueue_sweep":    `GSW_TEST(test_qm_enqueue_sweep())
     "qm_underrun_rewind":  `GSW_TEST(test_qm_underrun_rewind())
     "qm_flush_sweep":      `GSW_TEST(test_qm_flush_sweep())
+    "qm_contain_sweep":    `GSW_TEST(test_qm_contain_sweep())
     "qm_all_ports_fetch":  `GSW_TEST(test_qm_all_ports_fetch())
     default:               found = 1'b0;
   endcase
