@@ -1704,7 +1704,7 @@ package gsw_model_pkg;
       end
 
       // Ordering against earlier posted requests of the same source and VCs. A
-      // broadcast copy holds back only the posted requests queued after it.
+      // broadcast copy counts as a posted request of port 0 towards its port.
       if (check_order && match.src != SRC_INTERNAL) begin
         for (int i = 0; i < found; i++) begin
           gsw_ref_tlp earlier;
@@ -1712,7 +1712,7 @@ package gsw_model_pkg;
           if (earlier.src == match.src && earlier.is_posted() &&
               earlier.ingress_vc == match.ingress_vc && earlier.egress_vc == match.egress_vc &&
               earlier.serial < match.serial && !earlier.optional &&
-              (!earlier.broadcast_copy || match.is_posted()) && !may_pass(match, earlier)) begin
+              !may_pass(match, earlier)) begin
             error($sformatf("port %0d: %s (serial %0d) passed posted %s (serial %0d)", port,
                             match.sprint(), match.serial, earlier.sprint(), earlier.serial));
             break;
@@ -2274,7 +2274,7 @@ package gsw_model_pkg;
             for (int port = 1; port < NUM_PORTS; port++) begin
               if (model.port_active[port]) begin
                 // Copies carry port 0 as source, so they keep the order of its posted
-                // requests both ways. Later non-posted requests and completions may pass.
+                // requests both ways, and later requests and completions never pass them.
                 expected                = tlp.clone();
                 expected.egress_vc      = model.egress_vc(port, tlp.tc());
                 expected.broadcast_copy = 1'b1;
