@@ -142,6 +142,12 @@ dll_limits                 Ack latency and replay timer limits at two settings e
 completer_hold             Back-to-back configuration and locked reads while port 0 holds
                            completion credits
 port_arb_weights           Port arbitration shares at equal and unequal weights
+bcast_then_read            Configuration reads and three broadcasts from port 0, then a read and a
+                           completion to every downstream port, the copy arriving first at each
+fanin_512                  512-byte writes from seven sources to port 3, then to port 0, each
+                           delivered once and in source order, egress beat use printed
+linkup_traffic             Writes, reads and completions from port 0 streamed to port 4 across four
+                           link-downs and link-ups, each sent in order or counted, reads answered
 ========================== ===========================================================================
 
 5.3 Unit Tests

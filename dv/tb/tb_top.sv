@@ -433,6 +433,7 @@ module tb_top;
   `include "gsw_smoke.svh"
   `include "gsw_tests.svh"
   `include "gsw_tests_reset.svh"
+  `include "gsw_tests_review.svh"
 
   initial begin
     bit found;
@@ -454,6 +455,7 @@ module tb_top;
       gsw_run_test(test_name, found);
       if (!found) gsw_run_reset_test(test_name, found);
       if (!found) gsw_run_err_test(test_name, found);
+      if (!found) gsw_run_review_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();
