@@ -109,6 +109,7 @@ that produced it; the targets are the statement of work's.
 |---|---|---|---|
 | Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.80% (worst port, worst start) | at least 97% | `make test` (throughput) |
 | Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | 99.98% (worst port, worst start) | none | `make test` (throughput_64b) |
+| Egress beats carrying TLP bytes, 512-byte writes from seven ports to port 3, then to port 0 | 99.55% (worst egress, worst start) | none | `make test` (fanin_512) |
 | Zero-load latency, first ingress beat to first egress beat, payloads of 4, 64, 256 and 512 bytes | 36, 40, 45 and 44 cycles; 45 worst (worst start) | at most 48 | `make test` (latency) |
 | Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 99.09% (worst start) | at least 90% | `make test` (lcrc_throughput) |
 | Egress beats carrying TLP bytes with Acks 1 us late | 99.21% (worst start) | at least 97% | `make test` (replay_window) |
