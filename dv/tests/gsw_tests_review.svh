@@ -75,8 +75,8 @@ task automatic test_bcast_then_read();
     for (int step = 0; step < NUM_DS_PORTS; step++) begin
       gsw_tlp read;
       int     port;
-      port                 = 1 + (round + step) % NUM_DS_PORTS;
-      read                 = make_read(0, port, 1 + $urandom_range(15));
+      port                  = 1 + (round + step) % NUM_DS_PORTS;
+      read                  = make_read(0, port, 1 + $urandom_range(15));
       read_tag[round][port] = read.tag();
       cpl_tag[round][port]  = 8'(round * NUM_PORTS + port);
       if (round % 2 == 0) begin
@@ -119,12 +119,12 @@ task automatic test_bcast_then_read();
                            port, round, copy_at, read_at, cpl_at));
       end else if (read_at < copy_at || cpl_at < copy_at) begin
         passed++;
-        tb_error($sformatf("port %0d round %0d: broadcast copy %08h at %0d behind the read at %0d and the completion at %0d",
+        tb_error($sformatf("port %0d round %0d: broadcast copy %08h at %0d, read at %0d, completion at %0d",
                            port, round, last_word[round], copy_at, read_at, cpl_at));
       end
     end
   end
-  $display("FIGURE: broadcast then read, %0d of %0d ports and rounds saw a read or completion pass the copy",
+  $display("NOTE  broadcast then read: %0d of %0d ports and rounds saw a read or completion pass the copy",
            passed, ROUNDS * NUM_DS_PORTS);
 
   check_counter(AXI_INT_MSG_BCAST, bcast_before, ROUNDS * BROADCASTS, "INT_MSG_BCAST");
@@ -392,7 +392,7 @@ task automatic test_linkup_traffic();
   cpl_drops[1]    = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_CPL);
   cpl_cut[1]      = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_CPL,
                                               1'b1);
-  $display("FIGURE: traffic across %0d link-ups, %0d writes and %0d completions dropped, %0d UR completions, %0d order errors",
+  $display("NOTE  traffic across %0d link-ups, %0d writes and %0d completions dropped, %0d UR completions, %0d order errors",
            ROUNDS, posted_drops[1] - posted_drops[0], cpl_drops[1] - cpl_drops[0],
            status_since(0, mark_host, STATUS_UR), total_order_errors);
   check_counter_rise(port_reg(REVIEW_LINK_TARGET, PORT_POSTED_DROP), posted_before,
