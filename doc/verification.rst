@@ -177,6 +177,12 @@ qm_contain_sweep           As ``qm_flush_sweep``, with containment of port 5 tri
                            malformed write from its partner in place of the link-down, and
                            released once the flush is done
 qm_all_ports_fetch         One-DW writes at line rate from every port to every other port in turn
+bcast_then_read            Configuration reads and three broadcasts from port 0, then a read and a
+                           completion to every downstream port, the copy arriving first at each
+fanin_512                  512-byte writes from seven sources to port 3, then to port 0, each
+                           delivered once and in source order, egress beat use printed
+linkup_traffic             Writes, reads and completions from port 0 streamed to port 4 across four
+                           link-downs and link-ups, each sent in order or counted, reads answered
 ========================== ===========================================================================
 
 Every test from ``order_wrap_read`` to ``qm_contain_sweep`` ends with a probe
