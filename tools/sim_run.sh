@@ -12,7 +12,10 @@ seed=$3
 init=$4
 shift 4
 
-options=(sim -F "$filelist" --top "$top" --seed "$seed")
+# Each run is held to SIM_CORES threads. Left to itself the simulator takes
+# more, which costs CPU time when the runs of a suite share the machine.
+cores=${SIM_CORES:-1}
+options=(sim -F "$filelist" --top "$top" --seed "$seed" --threads "$cores" --build-threads "$cores")
 # A random start applies to the switch itself; the testbench then starts it
 # with a reset pulse instead of holding reset from time zero
 if [[ $init == random ]]; then
