@@ -58,15 +58,7 @@ module gsw_acs
   logic [31:0] new_cap_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    new_cap_ctl = cap_ctl_dw;
-    if (cfg_wr_i.valid && cfg_wr_i.addr == CFG_ACS_CAP_CTL) begin
-      new_cap_ctl = merge_bytes(new_cap_ctl, cfg_wr_i.be, cfg_wr_i.data);
-    end
-    if (mgmt_wr_i.valid && mgmt_wr_i.addr == CFG_ACS_CAP_CTL) begin
-      new_cap_ctl = merge_bytes(new_cap_ctl, mgmt_wr_i.be, mgmt_wr_i.data);
-    end
-  end
+  assign new_cap_ctl = write_dw(cap_ctl_dw, CFG_ACS_CAP_CTL, cfg_wr_i, mgmt_wr_i);
 
   always_comb begin
     ctl_d.src_valid    = new_cap_ctl[CTL_SHIFT + 0];

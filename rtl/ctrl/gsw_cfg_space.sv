@@ -180,22 +180,6 @@ module gsw_cfg_space
   // --------------------------------------------------------------------------
   // Writes
   // --------------------------------------------------------------------------
-  // Both writes merged in order into the image of one register
-  function automatic logic [31:0] write_dw(input logic [31:0] current,
-                                           input cfg_addr_t   addr,
-                                           input cfg_wr_t     first,
-                                           input cfg_wr_t     last);
-    logic [31:0] value;
-    value = current;
-    if (first.valid && first.addr == addr) begin
-      value = merge_bytes(value, first.be, first.data);
-    end
-    if (last.valid && last.addr == addr) begin
-      value = merge_bytes(value, last.be, last.data);
-    end
-    return value;
-  endfunction
-
   // Each merged image feeds only its writable fields, and the other bits are
   // read-only and left unconnected on purpose.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -326,6 +326,29 @@ package gsw_ctrl_pkg;
     return result;
   endfunction
 
+  // Both writes of a cycle merged in order into the image of one register
+  function automatic logic [31:0] write_dw(input logic [31:0] current,
+                                           input cfg_addr_t   addr,
+                                           input cfg_wr_t     first,
+                                           input cfg_wr_t     last);
+    logic [31:0] value;
+    value = current;
+    if (first.valid && first.addr == addr) begin
+      value = merge_bytes(value, first.be, first.data);
+    end
+    if (last.valid && last.addr == addr) begin
+      value = merge_bytes(value, last.be, last.data);
+    end
+    return value;
+  endfunction
+
+  // Bits that either write sets, for write-one-to-clear fields
+  function automatic logic [31:0] ones_written(input cfg_addr_t addr,
+                                               input cfg_wr_t   first,
+                                               input cfg_wr_t   last);
+    return write_dw('0, addr, first, '0) | write_dw('0, addr, last, '0);
+  endfunction
+
   // Wire order of a DW to register order and back
   function automatic logic [31:0] swap_bytes(input logic [31:0] value);
     return {value[7:0], value[15:8], value[23:16], value[31:24]};

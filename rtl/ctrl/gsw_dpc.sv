@@ -112,35 +112,6 @@ module gsw_dpc
   // --------------------------------------------------------------------------
   // Writes
   // --------------------------------------------------------------------------
-  function automatic logic [31:0] write_dw(input logic [31:0] current,
-                                           input cfg_addr_t   addr,
-                                           input cfg_wr_t     first,
-                                           input cfg_wr_t     last);
-    logic [31:0] value;
-    value = current;
-    if (first.valid && first.addr == addr) begin
-      value = merge_bytes(value, first.be, first.data);
-    end
-    if (last.valid && last.addr == addr) begin
-      value = merge_bytes(value, last.be, last.data);
-    end
-    return value;
-  endfunction
-
-  function automatic logic [31:0] ones_written(input cfg_addr_t addr,
-                                               input cfg_wr_t   first,
-                                               input cfg_wr_t   last);
-    logic [31:0] ones;
-    ones = '0;
-    if (first.valid && first.addr == addr) begin
-      ones |= merge_bytes('0, first.be, first.data);
-    end
-    if (last.valid && last.addr == addr) begin
-      ones |= merge_bytes('0, last.be, last.data);
-    end
-    return ones;
-  endfunction
-
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the writable fields of each merged image are taken.
   logic [31:0] new_cap_ctl;

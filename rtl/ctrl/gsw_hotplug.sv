@@ -168,8 +168,12 @@ module gsw_hotplug
   logic        cfg_hit;
   logic        mgmt_hit;
   logic        command;
+
+  // Only the writable fields and the write-one-to-clear bits are taken.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] new_ctl;
   logic [31:0] ones;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg_hit  = cfg_wr_i.valid && cfg_wr_i.addr == CFG_SLOT_CTL && !hot_reset_i;
   assign mgmt_hit = mgmt_wr_i.valid && mgmt_wr_i.addr == CFG_SLOT_CTL && !hot_reset_i;
@@ -177,18 +181,8 @@ module gsw_hotplug
   // A write to the Slot Status half alone is no command
   assign command = (cfg_hit && |cfg_wr_i.be[1:0]) || (mgmt_hit && |mgmt_wr_i.be[1:0]);
 
-  always_comb begin
-    new_ctl = slot_ctl;
-    ones    = '0;
-    if (cfg_hit) begin
-      new_ctl = merge_bytes(new_ctl, cfg_wr_i.be, cfg_wr_i.data);
-      ones    = ones | merge_bytes('0, cfg_wr_i.be, cfg_wr_i.data);
-    end
-    if (mgmt_hit) begin
-      new_ctl = merge_bytes(new_ctl, mgmt_wr_i.be, mgmt_wr_i.data);
-      ones    = ones | merge_bytes('0, mgmt_wr_i.be, mgmt_wr_i.data);
-    end
-  end
+  assign new_ctl = hot_reset_i ? slot_ctl : write_dw(slot_ctl, CFG_SLOT_CTL, cfg_wr_i, mgmt_wr_i);
+  assign ones    = hot_reset_i ? '0 : ones_written(CFG_SLOT_CTL, cfg_wr_i, mgmt_wr_i);
 
   // --------------------------------------------------------------------------
   // Power controller

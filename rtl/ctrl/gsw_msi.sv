@@ -90,21 +90,6 @@ module gsw_msi
   // --------------------------------------------------------------------------
   // Writes
   // --------------------------------------------------------------------------
-  function automatic logic [31:0] write_dw(input logic [31:0] current,
-                                           input cfg_addr_t   addr,
-                                           input cfg_wr_t     first,
-                                           input cfg_wr_t     last);
-    logic [31:0] value;
-    value = current;
-    if (first.valid && first.addr == addr) begin
-      value = merge_bytes(value, first.be, first.data);
-    end
-    if (last.valid && last.addr == addr) begin
-      value = merge_bytes(value, last.be, last.data);
-    end
-    return value;
-  endfunction
-
   // Read-only bits of each merged image are dropped on purpose.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] new_ctl;
