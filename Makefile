@@ -106,8 +106,11 @@ model:
 # ----------------------------------------------------------------------------
 # Planted faults on copies of the RTL
 # ----------------------------------------------------------------------------
+# CI runs them beside make test, so they take half the cores to bound memory
+MUTANT_JOBS := $(shell echo $$(( $(JOBS) / (2 * $(SIM_CORES)) > 0 ? $(JOBS) / (2 * $(SIM_CORES)) : 1 )))
+
 mutants:
-	@$(ROOT)/dv/mutants/run.sh $(BUILD)/mutants $(JOBS) $(SIM_RUN)
+	@$(ROOT)/dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_JOBS) $(SIM_RUN)
 
 clean:
 	rm -rf $(BUILD)

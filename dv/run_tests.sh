@@ -13,12 +13,15 @@
 #   +TEST. A failing test named in dv/known_issues.txt is recorded as KNOWN,
 #   not FAIL; a line "NAME.vl" there covers the Verilator run alone. Lines of
 #   dv/cocotb/tests.list are "NAME TOP SEED MODULE" and run in the simulator
-#   only, first, because they are the longest.
+#   only, first, because they are the longest. Each simulator run takes
+#   SIM_CORES cores (one by default), so JOBS / SIM_CORES of them run at once.
 set -uo pipefail
 
 mkdir -p "$1"
 outdir=$(cd "$1" && pwd)
 jobs=$2
+sim_jobs=$((jobs / ${SIM_CORES:-1}))
+((sim_jobs > 0)) || sim_jobs=1
 sim_run=$3
 cocotb_run=$4
 dv=$(cd "$(dirname "$0")" && pwd)
@@ -71,6 +74,9 @@ longest_first "$vruns"
 # Verilator's gate optimisation and the C++ optimiser are left off. On the
 # tests' long coroutines the first took over ten minutes of a top-level build
 # and the second most of its compile, far more than the slower runs cost.
+# The C++ files are compiled one by one, not in as many groups as there are
+# jobs. Grouped, the top-level build leaves a few units of tens of megabytes
+# to the end, and with two groups the compiler ran out of memory on one.
 build_one() {
   local top=$1 filelist=$2
   local start=$SECONDS
@@ -78,7 +84,8 @@ build_one() {
   rm -rf "$outdir/verilator/$top"
   mkdir -p "$outdir/verilator/$top"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -fno-gate -CFLAGS -O0 --output-split 20000 --output-split-cfuncs 2000 -j "$jobs" \
+    -fno-gate -CFLAGS -O0 --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
+    -j "$jobs" \
     --coverage-line --coverage-user \
     -Mdir "$outdir/verilator/$top" -F "$filelist" --top-module "$top" -o "$top" \
     > "$outdir/logs/verilator_build_$top.log" 2>&1 || status=$?
@@ -156,8 +163,10 @@ if [[ -s $vbuilds ]]; then
   vlanes=$!
 fi
 
+# The Verilator lanes hold the long path of the suite, so the simulator runs
+# yield to them and take the cores they leave
 start=$SECONDS
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$runs" > "$outdir/verdicts.txt"
+nice -n 5 xargs -P "$sim_jobs" -L 1 bash -c 'run_one "$@"' _ < "$runs" > "$outdir/verdicts.txt"
 echo "Simulator runs: $((SECONDS - start)) s"
 
 if [[ -n $vlanes ]]; then

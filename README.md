@@ -75,10 +75,12 @@ slave.
 The test command is `.ci/run`, which runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants` and ends with
 a line `N passed, N failed`. `make test` starts first, because the Verilator
-build of the top-level testbench is the longest step, and the other checks
-run beside it. `make formal` proves the properties in `dv/formal` with
-SymbiYosys, and the same properties are bound into the testbench as
-assertions.
+build of the top-level testbench and its runs are the longest path. Lint,
+elaboration and the proofs start beside it at full priority, and the
+simulator runs and planted faults take the cores that the Verilator lanes
+leave. Each simulator run takes one core. `make formal` proves the
+properties in `dv/formal` with SymbiYosys, and the same properties are bound
+into the testbench as assertions.
 `.ci/run` installs the packages it needs where they are missing, and stops with one
 line naming any tool it cannot install. `make test` runs every unit and
 top-level test in the simulator and in Verilator, and the top-level tests once
