@@ -210,10 +210,14 @@ The faults and their outcome are listed below (``make mutants``).
 One buffer row left the table because its line is gone, and one more buffer
 row was drawn in its place. That fault (row 31) survives, as the table and the
 known issues state, because it only shifts the bank ranking's sorting phase by
-a cycle, and no waiver is left for it.
+a cycle, and no waiver is left for it. Three error rows (22 to 24) left the
+table when the configuration write merge moved into the control package,
+because their lines were in the removed copies, and rows 32 to 34 were drawn
+for the error unit in their place. Row 25 follows its line and was not run
+again after the move.
 
 ============ ======= ================= ================ ======== ======== ========
-Unit         Drawn   Killed, own test  Killed, new test Proved   Waived   Survived
+Unit         Drawn   Killed, own test  Killed, other    Proved   Waived   Survived
 ============ ======= ================= ================ ======== ======== ========
 dl_rx        3       2                 0                0        1        0
 dl_tx        3       2                 0                0        1        0
@@ -249,11 +253,15 @@ InitFC set counted too early     fc_init_sets      The partner takes InitFC2 val
 TC sent on VC1 while VC1 is off  vc_tc_map         With VC1 disabled and its TC map
                                                    clear the fault changes nothing, and
                                                    the unit's test never enables VC1
-ACS Control set by other writes  acs_ctl_writes    The last enumeration write of each
-                                                   bridge leaves the ACS enables clear
-AER status cleared through AXI   aer_axi_writes    The unit's test writes no
-                                                   configuration register through AXI
+Unexpected Completion not        aer_classes       The unit's test injects no
+advisory                                           Unexpected Completion
+ERR messages from below dropped  err_messages      The unit's test sends no ERR
+                                                   message from a downstream port
 ================================ ================= ===================================
+
+``acs_ctl_writes`` and ``aer_axi_writes`` were written for two error faults
+that have since left the table (ACS Control set by other writes, and AER
+status cleared through AXI). Both tests stay in the suite.
 
 ``fc_init_sets`` watches the DLLPs that each port transmits, through three
 link-downs of every downstream port. Each VC must send InitFC1 of all three
