@@ -135,8 +135,10 @@ the proofs and the planted faults. It counted 343 passed and 0 failed, with
 seven failures that the known issues list (lcrc_replay, throughput_64b from
 the random start and in Verilator, random_mix_err in Verilator, two runs
 without a coverage file, the cover points and planted fault 31) and two waived
-planted faults. The misses above, the known faults and the parts not yet
-built are listed in the known issues.
+planted faults. That run came before each simulator run was held to one
+thread and the checks were rescheduled, and the whole run has not been timed
+since. The misses above, the known faults and the parts not yet built are
+listed in the known issues.
 `make pnr` was run unit by unit (`make pnr-<unit>`), not in one call, and the
 logic of the slices outside the listed units is not laid out.
 
