@@ -75,10 +75,12 @@ slave.
 The test command is `.ci/run`, which runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants` and ends with
 a line `N passed, N failed`. `make test` starts first, because the Verilator
-build of the top-level testbench is the longest step, and the other checks
-run beside it. `make formal` proves the properties in `dv/formal` with
-SymbiYosys, and the same properties are bound into the testbench as
-assertions.
+build of the top-level testbench and its runs are the longest path. Lint,
+elaboration and the proofs start beside it at full priority, and the
+simulator runs and planted faults take the cores that the Verilator lanes
+leave. Each simulator run takes one core. `make formal` proves the
+properties in `dv/formal` with SymbiYosys, and the same properties are bound
+into the testbench as assertions.
 `.ci/run` installs the packages it needs where they are missing, and stops with one
 line naming any tool it cannot install. `make test` runs every unit and
 top-level test in the simulator and in Verilator, and the top-level tests once
@@ -134,8 +136,10 @@ the proofs and the planted faults. It counted 343 passed and 0 failed, with
 seven failures that the known issues list (lcrc_replay, throughput_64b from
 the random start and in Verilator, random_mix_err in Verilator, two runs
 without a coverage file, the cover points and planted fault 31) and two waived
-planted faults. The misses above, the known faults and the parts not yet
-built are listed in the known issues.
+planted faults. That run came before each simulator run was held to one
+thread and the checks were rescheduled, and the whole run has not been timed
+since. The misses above, the known faults and the parts not yet built are
+listed in the known issues.
 `make pnr` was run unit by unit (`make pnr-<unit>`), not in one call, and the
 logic of the slices outside the listed units is not laid out.
 
