@@ -1,112 +1,170 @@
 #!/usr/bin/env bash
 # ============================================================================
-# gate_run.sh : top-level test with a synthesized slice
+# gate_run.sh : top-level test with one slice as its netlist
 # ============================================================================
-# usage: gate_run.sh OUTDIR [TEST SEED]
-# The control slice is synthesized, its netlist takes the place of its RTL in
-# the top level, and the test runs in four states from X. A checker bound to
-# the netlist fails the run if a control output is unknown after reset.
+# usage: gate_run.sh OUTDIR SLICE [TEST SEED]
+# SLICE is gsw_port, gsw_core or gsw_ctrl. Its synthesized netlist takes the
+# place of its RTL in the top level, the other slices stay at RTL, and the
+# test runs in four states from X. A checker bound to the top level fails the
+# run if a control output of the slice is unknown after reset.
+# GATE_NETLIST names a netlist of the slice made earlier (not for gsw_port,
+# which is built once for each PORT_ID); otherwise the slice is synthesized
+# here, or taken from OUTDIR when GATE_REUSE=1.
 set -euo pipefail
 
 out=$1
-test=${2:-smoke}
-seed=${3:-1}
+slice=$2
+test=${3:-mem_write}
+seed=${4:-1}
 
 root=$(realpath "$(dirname "$0")/..")
-slice=gsw_ctrl
-
 : "${FLOW_HOME:?}"
+: "${GATE_NETLIST:=}"
+: "${GATE_REUSE:=0}"
+: "${GATE_THREADS:=2}"
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+
+case $slice in
+  gsw_port) part=port ;;
+  gsw_core) part=core ;;
+  gsw_ctrl) part=ctrl ;;
+  *) echo "unknown slice $slice" >&2; exit 1 ;;
+esac
 
 mkdir -p "$out"
 out=$(realpath "$out")
-rm -f "$out/summary.txt" "$out/sim.log" "$out/files.f"
+rm -f "$out/summary.txt" "$out/sim.log" "$out/files.f" "$out/netlist.v"
 start=$(date +%s)
 
-# ----------------------------------------------------------------------------
-# Netlist
-# ----------------------------------------------------------------------------
-# The slice is built as make synth builds it. The timing verdict of that run
-# is not judged here.
-SYNTH_THREADS=${PNR_CORES:-3} "$root/tools/synth_run.sh" "$root/rtl/$slice.f" "$slice" "$root/syn/gsw.sdc" \
-  "$out/syn" > "$out/synth.out" 2>&1 || true
-if [[ ! -f $out/syn/netlist.v ]]; then
-  printf '%-18s %s\n' gate_test "FAIL no netlist of $slice" | tee "$out/summary.txt"
+fail() {
+  {
+    printf '%-18s %s\n' gate_slice "$slice"
+    printf '%-18s %s\n' gate_test "$test seed $seed from X"
+    printf '%-18s %s\n' gate_verdict "FAIL $1"
+  } | tee "$out/summary.txt"
   exit 1
+}
+
+# ----------------------------------------------------------------------------
+# Netlists
+# ----------------------------------------------------------------------------
+# Every module of a netlist is renamed with a suffix, so that netlists of one
+# slice built with different parameters, and the RTL of the other slices,
+# never share a module name. The timing verdict of synthesis is not judged.
+synthesize() {
+  local dir=$1
+  local params=$2
+  if [[ $GATE_REUSE == 1 && -f $dir/netlist.v ]]; then
+    return 0
+  fi
+  SYNTH_THREADS=$GATE_THREADS SYNTH_PARAMS="$params" \
+    "$root/tools/synth_run.sh" "$root/rtl/$slice.f" "$slice" "$root/syn/gsw.sdc" \
+    "$dir" > "$dir.out" 2>&1 || true
+  [[ -f $dir/netlist.v ]]
+}
+
+rename_modules() {
+  local netlist=$1
+  local suffix=$2
+  awk -v suffix="$suffix" '
+    NR == FNR {
+      if ($1 == "module") { name = $2; sub(/\(.*/, "", name); names[name] = 1 }
+      next
+    }
+    {
+      for (name in names) {
+        if ($1 == "module" && index($2, name) == 1 \
+            && (length($2) == length(name) || substr($2, length(name) + 1, 1) == "(")) {
+          sub(name, name suffix)
+        } else if ($1 == name) {
+          $1 = name suffix
+        }
+      }
+      print
+    }' "$netlist" "$netlist"
+}
+
+cells=0
+if [[ $slice == gsw_port ]]; then
+  # One netlist for each PORT_ID, chosen by a wrapper of the slice's name
+  for id in 0 1 2 3 4 5 6 7; do
+    mkdir -p "$out/syn_$id"
+    synthesize "$out/syn_$id" "PORT_ID=$id" || fail "no netlist of $slice PORT_ID=$id"
+    rename_modules "$out/syn_$id/netlist.v" "_id$id" >> "$out/netlist.v"
+    cells=$(( cells + $(awk '$1 == "cells" {print $2}' "$out/syn_$id/figures.txt") ))
+  done
+  awk '
+    /^module / { header = 1; sub(/^module [^(]*/, "module gsw_port #(parameter int unsigned PORT_ID = 0) ") }
+    header { print; if (/\);/) { header = 0; ports = 1 } next }
+    ports && ($1 == "input" || $1 == "output" || $1 == "inout") { print; next }
+    ports { exit }
+  ' "$out/syn_0/netlist.v" > "$out/wrapper.v"
+  {
+    echo "  case (PORT_ID)"
+    for id in 0 1 2 3 4 5 6 7; do
+      echo "    $id: begin : g_id$id gsw_port_id$id u_gate (.*); end"
+    done
+    echo "    default: begin : g_none end"
+    echo "  endcase"
+    echo "endmodule"
+  } >> "$out/wrapper.v"
+  cat "$out/wrapper.v" >> "$out/netlist.v"
+else
+  netlist=$GATE_NETLIST
+  if [[ -z $netlist ]]; then
+    mkdir -p "$out/syn"
+    synthesize "$out/syn" "" || fail "no netlist of $slice"
+    netlist=$out/syn/netlist.v
+  fi
+  [[ -f $netlist ]] || fail "no netlist $netlist"
+  figures=$(dirname "$netlist")/figures.txt
+  cells=$(awk '$1 == "cells" {print $2}' "$figures" 2>/dev/null || echo 0)
+  # The top keeps its own name for the top level to find
+  rename_modules "$netlist" _gate | sed -E "s/^module ${slice}_gate([ (])/module ${slice}\\1/" \
+    > "$out/netlist.v"
+  # The management address width is a parameter of the top level, which the
+  # netlist keeps as a plain declaration at the value it was built for.
+  if [[ $slice == gsw_ctrl ]]; then
+    awk '
+      { print }
+      /^module gsw_ctrl[ (]/ { header = 1 }
+      header && /\);[[:space:]]*$/ { print "  parameter AXI_ADDR_W = 16;"; header = 0 }
+    ' "$out/netlist.v" > "$out/netlist.tmp" && mv "$out/netlist.tmp" "$out/netlist.v"
+  fi
 fi
-
-# The top level sets the width of the management address by a parameter,
-# which the netlist keeps as a plain declaration at the value it was built
-# for.
-awk -v slice="$slice" '
-  { print }
-  $0 ~ "^module " slice "\\(" { header = 1 }
-  header && /\);[[:space:]]*$/ {
-    print "  parameter AXI_ADDR_W = 16;"
-    header = 0
-  }' "$out/syn/netlist.v" > "$out/netlist.v"
-
-# ----------------------------------------------------------------------------
-# Control outputs checker
-# ----------------------------------------------------------------------------
-cat > "$out/gate_known.sv" <<'EOF'
-// ============================================================================
-// gate_known.sv : control outputs of a netlist known after reset
-// ============================================================================
-
-module gate_known #(
-  parameter int unsigned WIDTH = 1
-) (
-  input logic             clk_i,
-  input logic             rst_ni,
-  input logic [WIDTH-1:0] control_i
-);
-
-  control_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                  !$isunknown(control_i))
-    else $error("%m: control output unknown after reset: %b", control_i);
-
-endmodule
-
-bind gsw_ctrl gate_known #(
-  .WIDTH($bits({s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o, s_axi_arready_o,
-                s_axi_rvalid_o, slot_power_en_o, slot_attn_ind_o, slot_power_ind_o,
-                route_o, port_cfg_o, int_rx_ready_o, arb_cfg_o, port_contained_o}))
-) u_gate_known (
-  .clk_i    (clk_i),
-  .rst_ni   (rst_ni),
-  .control_i({s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o, s_axi_arready_o,
-              s_axi_rvalid_o, slot_power_en_o, slot_attn_ind_o, slot_power_ind_o,
-              route_o, port_cfg_o, int_rx_ready_o, arb_cfg_o, port_contained_o})
-);
-EOF
 
 # ----------------------------------------------------------------------------
 # File list
 # ----------------------------------------------------------------------------
-# The testbench list with the top level opened up: the slice's own sources
-# give way to its netlist, and its package stays for the other slices.
+# The testbench list with the top level opened up: the slice's sources give
+# way to its netlist and the macro models, its packages stay for the rest,
+# and the property binds into RTL modules are left out.
 {
   while read -r word rest; do
     if [[ $word == "-F" && $rest == *gsw_top.f ]]; then
       echo "-F $root/rtl/gsw_pkg.f"
-      echo "-F $root/rtl/port/files.f"
-      echo "-F $root/rtl/core/files.f"
-      echo "$root/rtl/ctrl/gsw_ctrl_pkg.sv"
+      for other in port core ctrl; do
+        if [[ $other == "$part" ]]; then
+          grep -E '_pkg\.sv$' "$root/rtl/$other/files.f" | sed "s|^|$root/rtl/$other/|"
+        else
+          echo "-F $root/rtl/$other/files.f"
+        fi
+      done
       echo "$root/rtl/gsw_top.sv"
       for model in "$cell_dir"/*RVT*.v "$cell_dir"/empty.v; do
         echo "-v $model"
       done
+      echo "-F $root/dv/gate/files.f"
+      echo "$root/dv/gate/gsw_gate_${part}_known.sv"
       echo "$out/netlist.v"
-      echo "$out/gate_known.sv"
-    elif [[ $word == -F || $word == +incdir+* || $word == *.sv ]]; then
-      if [[ $word == -F ]]; then
-        echo "-F $root/dv/tb/$rest"
-      elif [[ $word == +incdir+* ]]; then
-        echo "+incdir+$(realpath -m "$root/dv/tb/${word#+incdir+}")"
-      else
-        echo "$(realpath -m "$root/dv/tb/$word")"
-      fi
+    elif [[ $word == -F && $rest == *formal/files.f ]]; then
+      continue
+    elif [[ $word == -F ]]; then
+      echo "-F $root/dv/tb/$rest"
+    elif [[ $word == +incdir+* ]]; then
+      echo "+incdir+$(realpath -m "$root/dv/tb/${word#+incdir+}")"
+    elif [[ $word == *.sv ]]; then
+      realpath -m "$root/dv/tb/$word"
     else
       echo "$word $rest"
     fi
@@ -118,18 +176,19 @@ EOF
 # ----------------------------------------------------------------------------
 status=0
 (cd "$out" && poppy sim -F files.f --top tb_top --seed "$seed" -nospecify \
-   --threads "${PNR_CORES:-3}" \
+   --threads "$GATE_THREADS" --build-threads "$GATE_THREADS" \
    +TEST="$test") > "$out/sim.log" 2>&1 || status=$?
 elapsed=$(( $(date +%s) - start ))
 
 verdict=PASS
 if [[ $status != 0 ]]; then
   verdict="FAIL exit $status"
+elif ! grep -q "RESULT: PASS" "$out/sim.log"; then
+  verdict="FAIL no pass line"
 fi
-cells=$(awk '$1 == "cells" {print $2}' "$out/syn/figures.txt" 2>/dev/null || true)
 {
   printf '%-18s %s\n' gate_slice "$slice"
-  printf '%-18s %s\n' gate_cells "${cells:-unknown}"
+  printf '%-18s %s\n' gate_cells "$cells"
   printf '%-18s %s\n' gate_test "$test seed $seed from X"
   printf '%-18s %s\n' gate_verdict "$verdict"
   printf '%-18s %d\n' gate_time_s "$elapsed"

@@ -35,7 +35,8 @@ proc read_list {path} {
 # ----------------------------------------------------------------------------
 # Libraries and RTL of one top, linked
 # ----------------------------------------------------------------------------
-# Needs top, filelist, threads, dont_use, libs, lefs, defines and params
+# Needs top, filelist, threads, dont_use, libs, lefs, defines and params;
+# blackboxes, where set, names modules to keep as empty boxes
 read_list $filelist
 set_thread_count $threads
 
@@ -49,6 +50,9 @@ set rtl_options [list -top $top]
 foreach dir $includes { lappend rtl_options -include $dir }
 foreach define $defines { lappend rtl_options -define $define }
 foreach param $params { lappend rtl_options -parameter $param }
+if {[info exists blackboxes]} {
+  foreach box $blackboxes { lappend rtl_options -blackbox $box }
+}
 read_rtl {*}$rtl_options $sources
 set_design_rules -same_polarity
 link_design $top

@@ -3,6 +3,8 @@
 # synth_run.sh : synthesis of one slice with timing summary
 # ============================================================================
 # usage: synth_run.sh FILELIST TOP SDC OUTDIR
+# SYNTH_PARAMS may hold NAME=VALUE overrides of the top's parameters, and
+# SYNTH_BLACKBOXES modules to leave as empty boxes.
 set -euo pipefail
 
 filelist=$(realpath "$1")
@@ -18,6 +20,8 @@ out=$4
 : "${SYNTH_THREADS:=4}"
 : "${SYNTH_EFFORT:=medium}"
 : "${SYNTH_PATHS:=20}"
+: "${SYNTH_PARAMS:=}"
+: "${SYNTH_BLACKBOXES:=}"
 
 mkdir -p "$out"
 out=$(realpath "$out")
@@ -36,7 +40,8 @@ set dont_use {$SYNTH_DONT_USE}
 set libs     {$SYNTH_LIBS $SYNTH_MACRO_LIBS}
 set lefs     {$SYNTH_LEFS}
 set defines  {$SYNTH_DEFINES}
-set params   {}
+set params   {$SYNTH_PARAMS}
+set blackboxes {$SYNTH_BLACKBOXES}
 source $(dirname "$(realpath "$0")")/read_design.tcl
 
 read_sdc $sdc
