@@ -26,9 +26,31 @@ PNR_UNITS      := $(PNR_PORT_UNITS) $(PNR_CORE_UNITS)
 
 PNR_PARAMS_gsw_buf_free := NUM_FREE=1
 
+# The header store has no size parameter and is only just past the limit,
+# so it is laid out at full size.
+PNR_LIMIT_gsw_hdr_store := 45000
+
 pnr_slice = $(if $(filter $(1),$(PNR_PORT_UNITS)),gsw_port,gsw_core)
 
-.PHONY: pnr pnr-gate $(addprefix pnr-,$(PNR_UNITS))
+GATE_SLICES    := gsw_port gsw_core gsw_ctrl
+GATE_BUILD     := $(BUILD)/gate
+GATE_TEST      ?= mem_write
+GATE_SEED      ?= 1
+
+# The core netlist of make synth is reused where it exists, because the
+# slice takes several minutes to synthesize.
+GATE_NETLIST_gsw_core = $(wildcard $(SYNTH_BUILD)/gsw_core/netlist.v)
+
+# Logic of the slices outside the units: each module below is synthesized
+# with the units inside it left as empty boxes.
+GLUE_MODULES   := gsw_port gsw_core gsw_buf gsw_qm
+space          := $(subst ,, )
+GLUE_BOXES_gsw_port := $(PNR_PORT_UNITS)
+GLUE_BOXES_gsw_core := gsw_buf gsw_qm gsw_egr_sched gsw_egr_read gsw_int_drain
+GLUE_BOXES_gsw_buf  := $(filter gsw_buf_% gsw_hdr_store,$(PNR_CORE_UNITS))
+GLUE_BOXES_gsw_qm   := gsw_qm_order gsw_qm_queues
+
+.PHONY: pnr gate pnr-glue $(addprefix pnr-,$(PNR_UNITS)) $(addprefix gate-,$(GATE_SLICES))
 
 # ----------------------------------------------------------------------------
 # Targets
@@ -40,15 +62,48 @@ pnr:
 	@printf '%s\n' $(PNR_UNITS) | \
 	  xargs -P $(PNR_JOBS) -I{} $(MAKE) --no-print-directory -s pnr-{} \
 	  > $(PNR_BUILD)/units.log 2>&1 || true
-	@$(MAKE) --no-print-directory -s pnr-gate > $(PNR_BUILD)/gate.log 2>&1 || true
-	@$(ROOT)/syn/pnr/summary.sh $(PNR_BUILD) $(PNR_UNITS)
+	@$(MAKE) --no-print-directory -s gate > $(PNR_BUILD)/gate.log 2>&1 || true
+	@$(ROOT)/syn/pnr/summary.sh $(PNR_BUILD) $(GATE_BUILD) $(PNR_UNITS)
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@PNR_PARAMS="$(PNR_PARAMS_$*)" \
+	@PNR_PARAMS="$(PNR_PARAMS_$*)" PNR_CELL_LIMIT=$(or $(PNR_LIMIT_$*),40000) \
 	  $(PNR_RUN) $(ROOT)/rtl/$(call pnr_slice,$*).f $* $(PNR_CONFIG) $(PNR_BUILD)/$* \
 	  > /dev/null || true
 	@$(PNR_EQ_RUN) $(PNR_BUILD)/$* $* > /dev/null || true
 	@cat $(PNR_BUILD)/$*/summary.txt $(PNR_BUILD)/$*/eq/verdict.txt
 
-pnr-gate:
-	@$(PNR_GATE_RUN) $(PNR_BUILD)/gate
+# The cell count leaves out the boxes themselves. Modules run one after
+# another, so the summary keeps their order.
+pnr-glue:
+	@mkdir -p $(PNR_BUILD)/glue
+	@for top in $(GLUE_MODULES); do \
+	  $(MAKE) --no-print-directory -s pnr-glue-$$top; \
+	done | tee $(PNR_BUILD)/glue/summary.txt
+
+$(addprefix pnr-glue-,$(GLUE_MODULES)): pnr-glue-%:
+	@SYNTH_BLACKBOXES="$(GLUE_BOXES_$*)" SYNTH_THREADS=$(PNR_CORES) \
+	  $(SYNTH_RUN) $(ROOT)/rtl/$(if $(filter gsw_port,$*),gsw_port,gsw_core).f $* $(SYNTH_SDC) \
+	  $(PNR_BUILD)/glue/$* > /dev/null 2>&1 || true
+	@cells=$$(awk '$$1 == "cells" {print $$2}' $(PNR_BUILD)/glue/$*/figures.txt 2>/dev/null); \
+	boxes=$$(grep -cE '^ *($(subst $(space),|,$(GLUE_BOXES_$*))) ' $(PNR_BUILD)/glue/$*/netlist.v 2>/dev/null); \
+	if [ -n "$$cells" ]; then \
+	  printf '%-10s %7d cells outside %s\n' $* $$((cells - boxes)) "$(GLUE_BOXES_$*)"; \
+	else \
+	  printf '%-10s FAIL no synthesis\n' $*; \
+	fi
+
+# ----------------------------------------------------------------------------
+# Gate-level tests
+# ----------------------------------------------------------------------------
+# Each slice runs as its netlist with the others at RTL, one after another.
+gate:
+	@status=0; \
+	for slice in $(GATE_SLICES); do \
+	  $(MAKE) --no-print-directory -s gate-$$slice > /dev/null 2>&1 || status=1; \
+	done; \
+	cat $(addsuffix /summary.txt,$(addprefix $(GATE_BUILD)/,$(GATE_SLICES))) 2>/dev/null; \
+	exit $$status
+
+$(addprefix gate-,$(GATE_SLICES)): gate-%:
+	@GATE_NETLIST="$(GATE_NETLIST_$*)" \
+	  $(PNR_GATE_RUN) $(GATE_BUILD)/$* $* $(GATE_TEST) $(GATE_SEED)

@@ -2,11 +2,12 @@
 # ============================================================================
 # summary.sh : table of the layout figures of every unit
 # ============================================================================
-# usage: summary.sh BUILDDIR UNIT...
+# usage: summary.sh BUILDDIR GATEDIR UNIT...
 set -uo pipefail
 
 build=$1
-shift
+gate=$2
+shift 2
 
 # Figure of one unit, or a dash where its step did not write it
 figure() {
@@ -48,13 +49,16 @@ status=0
     fi
   done
   echo
-  if [[ -f $build/gate/summary.txt ]]; then
-    cat "$build/gate/summary.txt"
-    grep -q '^gate_verdict *PASS' "$build/gate/summary.txt" || status=1
-  else
-    echo "gate_verdict       FAIL not run"
-    status=1
-  fi
+  for slice in gsw_port gsw_core gsw_ctrl; do
+    if [[ -f $gate/$slice/summary.txt ]]; then
+      cat "$gate/$slice/summary.txt"
+      grep -q '^gate_verdict *PASS' "$gate/$slice/summary.txt" || status=1
+    else
+      printf '%-18s %s\n' gate_slice "$slice"
+      printf '%-18s %s\n' gate_verdict "FAIL not run"
+      status=1
+    fi
+  done
   echo
   if [[ $status == 0 ]]; then
     echo "pnr PASS"
