@@ -95,7 +95,8 @@ fi
 # ----------------------------------------------------------------------------
 # Every stage from floorplan to finish runs on the router named above. The
 # netlist and constraints of synthesis are given as made, so the flow's own
-# synthesis step only copies them.
+# synthesis step only copies them. The virtual clock of the ports follows
+# the arrival of the clock at the registers from the tree on.
 flow_vars=(
   -f "$FLOW_HOME/Makefile"
   DESIGN_CONFIG="$config"
@@ -104,6 +105,7 @@ flow_vars=(
   PNR_NETLIST="$out/netlist.v"
   OPENROAD_EXE="$PNR_ROUTER"
   NUM_CORES="$PNR_CORES"
+  PNR_ALIGN_VIRTUAL_CLOCKS=1
 )
 (cd "$out" && make "${flow_vars[@]}" finish) > "$out/flow.log" 2>&1 || {
   echo "layout of $top stopped, see $out/flow.log" >&2

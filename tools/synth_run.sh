@@ -61,9 +61,11 @@ report_estimate -path_count 4 > \$out/estimate.rpt
 set area 0.0
 set macros 0
 set cells [get_cells *]
+# An empty box has no area
 foreach cell \$cells {
-  set area [expr {\$area + [get_property \$cell area]}]
-  if {[get_property \$cell is_macro]} { incr macros }
+  set cell_area [get_property \$cell area]
+  if {\$cell_area ne ""} { set area [expr {\$area + \$cell_area}] }
+  if {[string is true -strict [get_property \$cell is_macro]]} { incr macros }
 }
 
 set chan [open \$out/figures.txt w]
