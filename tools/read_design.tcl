@@ -51,4 +51,10 @@ foreach define $defines { lappend rtl_options -define $define }
 foreach param $params { lappend rtl_options -parameter $param }
 read_rtl {*}$rtl_options $sources
 set_design_rules -same_polarity
+
+# Cells are grouped into their modules after optimisation across the
+# borders, so the count per unit costs no timing
+if {[info exists unit_counts] && $unit_counts} {
+  set_keep_hierarchy -all -across
+}
 link_design $top

@@ -37,6 +37,7 @@ set libs     {$SYNTH_LIBS $SYNTH_MACRO_LIBS}
 set lefs     {$SYNTH_LEFS}
 set defines  {$SYNTH_DEFINES}
 set params   {}
+set unit_counts 1
 source $(dirname "$(realpath "$0")")/read_design.tcl
 
 read_sdc $sdc
@@ -47,7 +48,7 @@ write_netlist \$out/netlist.v
 # Reports
 report_results
 report_memories
-report_cell_usage > \$out/cells.rpt
+report_cell_usage -flat > \$out/cells.rpt
 report_checks -path_count $SYNTH_PATHS > \$out/paths.rpt
 report_checks -path_count 100000 -slack_max 0 -format end > \$out/failing.rpt
 
@@ -103,11 +104,21 @@ if [[ $estimate_slack == unknown ]] \
   verdict=FAIL
 fi
 
+# Cells of every unit, two levels below the slice. The count read from the
+# netlist must match the count of synthesis, or a line went unparsed.
+"$(dirname "$(realpath "$0")")/unit_cells.py" "$out/netlist.v" "$top" 2 > "$out/units.txt" || true
+netlist_cells=$(awk -v top="$top" '$1 == top {print $3; exit}' "$out/units.txt")
+if [[ $netlist_cells != "$(awk '$1 == "cells" {print $2}' "$out/figures.txt")" ]]; then
+  echo "unit count of $top does not match its netlist" >&2
+  verdict=FAIL
+fi
+
 {
   cat "$out/figures.txt"
   printf '%-16s %s\n' failing_ends "$failing"
   printf '%-16s %s\n' est_slack_ps "$estimate_slack"
   printf '%-16s %s\n' timing "$verdict"
+  cat "$out/units.txt"
 } > "$out/summary.txt"
 
 cat "$out/summary.txt"
