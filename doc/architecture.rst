@@ -129,13 +129,13 @@ at most one pending link entry, on its tail cell. A tail-creating write takes a
 bank holding no other port's tail, so the link writes of one cycle go to
 different link RAMs.
 
-Free rows are tracked in a 512-bit map per bank. A cell is freed only when its
-TLP has been sent without nullification or discarded, and never before the
-ingress has finished writing it. The ingress also writes each TLP's cell list
-into a per-entry copy beside the header store. Releasing a TLP only marks its
-entry, because eight engines can each release one TLP a cycle. Each partition
-then drains marked entries from that copy, four cells a cycle, into the free
-maps, and returns the entry and any credits still owed once its cells are back.
+Free rows are tracked in a 512-bit map per bank, with a count of free rows per
+bank for the ranking. A cell is freed only when its TLP has been sent without
+nullification or discarded, and never before the ingress has finished writing
+it. The ingress also writes each TLP's cell list into a per-entry copy beside
+the header store. Releasing a TLP only marks its entry, and each partition
+then drains the marked entries from that copy, one cell a cycle, into the free
+maps (section 1.3.2).
 
 The header store has a partition of 256 entries per ingress port. An entry
 holds 20 bytes of header (the header with the digest, or with the single data
@@ -255,6 +255,58 @@ it takes the first tail-free slot, slot 1 (bank 14). Ports 2 to 7 take slots 2 t
 request of *n* − 1 was granted and the engines now ask for banks 8 and 0 to 6.
 Engine 0 is refused because bank 8 is a slot. The other seven are granted, and
 engine 0's bank 8 is claimed for *n* + 1.
+
+1.3.2 Cell Returns
+------------------
+
+A release marks the TLP's entry in a pending map of its partition, one bit per
+header entry. Up to ten releases arrive in a cycle, one from each of the eight
+egress read engines, the internal drain and the discard walker, and any
+number of them may name the same partition. An entry is marked once between its
+end and its drain, so the 256 bits of a partition hold any burst of releases,
+including the flush of every queue of a port, and no release is refused or
+lost.
+
+Each partition has a drain that takes one marked entry at a time. Entries that
+still owe credits are taken first, and the rest in entry order. The drain reads
+the entry's record and cell list and returns its cells to the free maps, one a
+cycle. It looks up the next entry in the cycle its last cell is returned, so a
+TLP of *c* cells occupies the drain for *c* cycles, and a TLP without cells for
+one cycle. A lookup by the discard walker takes the record port for a cycle and
+delays the drain by that cycle. Once the cells of an entry are back, the entry
+is returned to the header store and the credits still owed are released. The
+free maps take eight returns a cycle, one from each partition.
+
+The drain of a partition keeps up with its ingress, because each holds only
+cells that its own ingress wrote. The rates are compared below.
+
+=========================================== =========================
+Rate                                        Cells or entries a cycle
+=========================================== =========================
+Cells written by one ingress, at most       1
+Cells written by one ingress, link average  0.55
+TLPs started by one ingress, at most        1
+Cells returned by one partition's drain     1
+Entries drained by one partition, at most   1
+Cells written by all ingresses, at most     8
+Cells returned by all drains, at most       8
+=========================================== =========================
+
+A TLP of *c* cells arrives over at least *c* beats, and every TLP over at least
+one, so the drain needs no more cycles for a TLP than its link needed beats. In
+steady state the drain is busy at most 55% of cycles. After a burst of releases
+the cells come back at one a cycle per partition, so a partition holding its
+512 reserved cells and the whole shared pool is empty after about 4,600 cycles
+(10 us).
+
+A slow return never costs a cell or a stall. A TLP's cells count against its
+port's reserve or the shared pool from the time they are written until its
+drain ends (section 1.4), so the cells counted never exceed the 4,096 reserved
+and 4,096 shared cells, which is the whole buffer, and the credits advertised
+stay backed. The header entry returns with the cells, and the header credit
+rules of section 1.4 keep an entry behind every advertised header credit. A
+write can still be refused only when a bank has no free row, as in section
+1.3.1, and not because returns lag.
 
 1.4 Buffer Accounting
 =====================

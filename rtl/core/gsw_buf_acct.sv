@@ -8,7 +8,9 @@ module gsw_buf_acct
   import gsw_pkg::*;
   import gsw_core_pkg::*;
   import gsw_buf_pkg::*;
-(
+#(
+  parameter int unsigned PARTS = NUM_PORTS
+) (
   input  logic                                   clk_i,
   input  logic                                   rst_ni,
 
@@ -159,264 +161,284 @@ module gsw_buf_acct
   end
 
   for (genvar part = 0; part < NUM_PORTS; part++) begin : g_part
-    logic      any;
-    logic      urgent_any;
-    logic      plain_any;
-    hdr_idx_t  urgent_idx;
-    hdr_idx_t  plain_idx;
-    hdr_idx_t  pick_idx;
-    logic      sel_valid_q;
-    hdr_idx_t  sel_idx_q;
-    logic      look;
-    logic      load;
-    hdr_idx_t  look_idx;
-    acct_rec_t end_rec;
+    if (part < PARTS) begin : g_live
+      logic      any;
+      logic      urgent_any;
+      logic      plain_any;
+      hdr_idx_t  urgent_idx;
+      hdr_idx_t  plain_idx;
+      hdr_idx_t  pick_idx;
+      logic      sel_valid_q;
+      hdr_idx_t  sel_idx_q;
+      logic      look;
+      logic      load;
+      hdr_idx_t  look_idx;
+      acct_rec_t end_rec;
 
-    assign walk_take[part] = walk_acct_rd_i.valid && walk_acct_rd_i.src == PORT_W'(part);
+      assign walk_take[part] = walk_acct_rd_i.valid && walk_acct_rd_i.src == PORT_W'(part);
 
-    // TLPs that still owe credits drain first. Both searches run side by side
-    // and the selection is registered, to keep them off the RAM address. A
-    // fixed order is enough because the drain outpaces any one source.
-    gsw_buf_first #(
-      .WIDTH(HDR_ENTRIES),
-      .CHUNK(PICK_CHUNK)
-    ) u_urgent (
-      .bits_i (pending_q[part] & due_q[part]),
-      .any_o  (urgent_any),
-      .index_o(urgent_idx)
-    );
+      // TLPs that still owe credits drain first. Both searches run side by side
+      // and the selection is registered, to keep them off the RAM address. A
+      // fixed order is enough because the drain outpaces any one source.
+      gsw_buf_first #(
+        .WIDTH(HDR_ENTRIES),
+        .CHUNK(PICK_CHUNK)
+      ) u_urgent (
+        .bits_i (pending_q[part] & due_q[part]),
+        .any_o  (urgent_any),
+        .index_o(urgent_idx)
+      );
 
-    gsw_buf_first #(
-      .WIDTH(HDR_ENTRIES),
-      .CHUNK(PICK_CHUNK)
-    ) u_plain (
-      .bits_i (pending_q[part]),
-      .any_o  (plain_any),
-      .index_o(plain_idx)
-    );
+      gsw_buf_first #(
+        .WIDTH(HDR_ENTRIES),
+        .CHUNK(PICK_CHUNK)
+      ) u_plain (
+        .bits_i (pending_q[part]),
+        .any_o  (plain_any),
+        .index_o(plain_idx)
+      );
 
-    assign any      = urgent_any || plain_any;
-    assign pick_idx = urgent_any ? urgent_idx : plain_idx;
+      assign any      = urgent_any || plain_any;
+      assign pick_idx = urgent_any ? urgent_idx : plain_idx;
 
-    always_comb begin
-      pending_clear[part] = '0;
-      if (load) begin
-        pending_clear[part][pick_idx] = 1'b1;
+      always_comb begin
+        pending_clear[part] = '0;
+        if (load) begin
+          pending_clear[part][pick_idx] = 1'b1;
+        end
       end
-    end
 
-    assign load     = any && (!sel_valid_q || look);
-    assign look_idx = walk_take[part] ? walk_acct_rd_i.idx : sel_idx_q;
+      assign load     = any && (!sel_valid_q || look);
+      assign look_idx = walk_take[part] ? walk_acct_rd_i.idx : sel_idx_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sel_valid_q <= 1'b0;
-        sel_idx_q   <= '0;
-      end else if (load) begin
-        sel_valid_q <= 1'b1;
-        sel_idx_q   <= pick_idx;
-      end else if (look) begin
-        sel_valid_q <= 1'b0;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          sel_valid_q <= 1'b0;
+          sel_idx_q   <= '0;
+        end else if (load) begin
+          sel_valid_q <= 1'b1;
+          sel_idx_q   <= pick_idx;
+        end else if (look) begin
+          sel_valid_q <= 1'b0;
+        end
       end
-    end
 
-    // Accounting record and cell list
-    cell_mask_t                                list_mask;
-    logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] list;
+      // Accounting record and cell list
+      cell_mask_t                                list_mask;
+      logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] list;
 
-    gsw_ram_1r1w #(
-      .DEPTH(HDR_ENTRIES),
-      .WIDTH(ACCT_W)
-    ) u_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (tlp_end_i[part].valid),
-      .wr_addr_i(tlp_end_i[part].idx),
-      .wr_data_i(end_rec),
-      .rd_en_i  (look || walk_take[part]),
-      .rd_addr_i(look_idx),
-      .rd_data_o(rec[part])
-    );
-
-    for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_list
       gsw_ram_1r1w #(
         .DEPTH(HDR_ENTRIES),
-        .WIDTH($bits(group_t))
-      ) u_list (
+        .WIDTH(ACCT_W)
+      ) u_ram (
         .clk_i    (clk_i),
-        .wr_en_i  (list_wr_i[part].valid && list_wr_i[part].group == GROUP_IDX_W'(group)),
-        .wr_addr_i(list_wr_i[part].idx),
-        .wr_data_i(list_wr_i[part].cells),
-        .rd_en_i  (look),
-        .rd_addr_i(sel_idx_q),
-        .rd_data_o(list[group*GROUP_CELLS+:GROUP_CELLS])
+        .wr_en_i  (tlp_end_i[part].valid),
+        .wr_addr_i(tlp_end_i[part].idx),
+        .wr_data_i(end_rec),
+        .rd_en_i  (look || walk_take[part]),
+        .rd_addr_i(look_idx),
+        .rd_data_o(rec[part])
       );
-    end
 
-    always_comb begin
-      for (int member = 0; member < MAX_TLP_CELLS; member++) begin
-        list_mask[member] = cell_cnt_t'(member) < rec[part].cells;
+      for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_list
+        gsw_ram_1r1w #(
+          .DEPTH(HDR_ENTRIES),
+          .WIDTH($bits(group_t))
+        ) u_list (
+          .clk_i    (clk_i),
+          .wr_en_i  (list_wr_i[part].valid && list_wr_i[part].group == GROUP_IDX_W'(group)),
+          .wr_addr_i(list_wr_i[part].idx),
+          .wr_data_i(list_wr_i[part].cells),
+          .rd_en_i  (look),
+          .rd_addr_i(sel_idx_q),
+          .rd_data_o(list[group*GROUP_CELLS+:GROUP_CELLS])
+        );
       end
-    end
 
-    // A lookup is issued only when the drain will be idle as its record
-    // arrives. The cell count of a lookup in flight therefore sits on the path
-    // to the next read enable, so it is compared directly.
-    logic                                      look_q;
-    hdr_idx_t                                  look_idx_q;
-    logic                                      busy_q;
-    cell_mask_t                                rem_q;
-    cell_cnt_t                                 left_q;
-    logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] cells_q;
-    acct_rec_t                                 rec_q;
-    hdr_idx_t                                  idx_q;
-    logic                                      cur_valid;
-    cell_mask_t                                cur_rem;
-    cell_cnt_t                                 cur_left;
-    logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] cur_cells;
-    cell_mask_t                                rem_next;
-    logic                                      busy_next;
-    logic       [DRAIN_PER_CYCLE-1:0]          slot_valid;
-    cell_addr_t [DRAIN_PER_CYCLE-1:0]          slot_addr;
-
-    assign cur_valid = busy_q || look_q;
-    assign cur_rem   = busy_q ? rem_q : (look_q ? list_mask : '0);
-    assign cur_left  = busy_q ? left_q : (look_q ? rec[part].cells : '0);
-    assign cur_cells = busy_q ? cells_q : list;
-    assign busy_next = cur_left > cell_cnt_t'(DRAIN_PER_CYCLE);
-    assign look      = sel_valid_q && !walk_take[part] && !busy_next;
-
-    assign freed[part]     = cur_valid && !busy_next;
-    assign freed_rec[part] = busy_q ? rec_q : rec[part];
-    assign freed_idx[part] = busy_q ? idx_q : look_idx_q;
-
-    // Lowest remaining cells, one per drain slot
-    always_comb begin
-      cell_mask_t left;
-      left = cur_rem;
-      for (int slot = 0; slot < DRAIN_PER_CYCLE; slot++) begin
-        cell_mask_t lowest;
-        lowest           = left & (~left + 1'b1);
-        left             = left & ~lowest;
-        slot_valid[slot] = lowest != '0;
-        slot_addr[slot]  = '0;
+      always_comb begin
         for (int member = 0; member < MAX_TLP_CELLS; member++) begin
-          if (lowest[member]) begin
-            slot_addr[slot] = cur_cells[member];
+          list_mask[member] = cell_cnt_t'(member) < rec[part].cells;
+        end
+      end
+
+      // A lookup is issued only when the drain will be idle as its record
+      // arrives. The cell count of a lookup in flight therefore sits on the path
+      // to the next read enable, so it is compared directly.
+      logic                                      look_q;
+      hdr_idx_t                                  look_idx_q;
+      logic                                      busy_q;
+      cell_mask_t                                rem_q;
+      cell_cnt_t                                 left_q;
+      logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] cells_q;
+      acct_rec_t                                 rec_q;
+      hdr_idx_t                                  idx_q;
+      logic                                      cur_valid;
+      cell_mask_t                                cur_rem;
+      cell_cnt_t                                 cur_left;
+      logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] cur_cells;
+      cell_mask_t                                rem_next;
+      logic                                      busy_next;
+      logic       [DRAIN_PER_CYCLE-1:0]          slot_valid;
+      cell_addr_t [DRAIN_PER_CYCLE-1:0]          slot_addr;
+
+      assign cur_valid = busy_q || look_q;
+      assign cur_rem   = busy_q ? rem_q : (look_q ? list_mask : '0);
+      assign cur_left  = busy_q ? left_q : (look_q ? rec[part].cells : '0);
+      assign cur_cells = busy_q ? cells_q : list;
+      assign busy_next = cur_left > cell_cnt_t'(DRAIN_PER_CYCLE);
+      assign look      = sel_valid_q && !walk_take[part] && !busy_next;
+
+      assign freed[part]     = cur_valid && !busy_next;
+      assign freed_rec[part] = busy_q ? rec_q : rec[part];
+      assign freed_idx[part] = busy_q ? idx_q : look_idx_q;
+
+      // Lowest remaining cells, one per drain slot
+      always_comb begin
+        cell_mask_t left;
+        left = cur_rem;
+        for (int slot = 0; slot < DRAIN_PER_CYCLE; slot++) begin
+          cell_mask_t lowest;
+          lowest           = left & (~left + 1'b1);
+          left             = left & ~lowest;
+          slot_valid[slot] = lowest != '0;
+          slot_addr[slot]  = '0;
+          for (int member = 0; member < MAX_TLP_CELLS; member++) begin
+            if (lowest[member]) begin
+              slot_addr[slot] = cur_cells[member];
+            end
+          end
+        end
+        rem_next = left;
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          look_q            <= 1'b0;
+          look_idx_q        <= '0;
+          walk_look_q[part] <= 1'b0;
+          busy_q            <= 1'b0;
+          rem_q             <= '0;
+          left_q            <= '0;
+          cells_q           <= '0;
+          rec_q             <= '0;
+          idx_q             <= '0;
+        end else begin
+          look_q            <= look;
+          walk_look_q[part] <= walk_take[part];
+          busy_q            <= busy_next;
+          rem_q             <= rem_next;
+          left_q            <= busy_next ? cur_left - cell_cnt_t'(DRAIN_PER_CYCLE) : '0;
+          if (look) begin
+            look_idx_q <= sel_idx_q;
+          end
+          if (look_q) begin
+            cells_q <= list;
+            rec_q   <= rec[part];
+            idx_q   <= look_idx_q;
           end
         end
       end
-      rem_next = left;
-    end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        look_q            <= 1'b0;
-        look_idx_q        <= '0;
-        walk_look_q[part] <= 1'b0;
-        busy_q            <= 1'b0;
-        rem_q             <= '0;
-        left_q            <= '0;
-        cells_q           <= '0;
-        rec_q             <= '0;
-        idx_q             <= '0;
-      end else begin
-        look_q            <= look;
-        walk_look_q[part] <= walk_take[part];
-        busy_q            <= busy_next;
-        rem_q             <= rem_next;
-        left_q            <= busy_next ? cur_left - cell_cnt_t'(DRAIN_PER_CYCLE) : '0;
-        if (look) begin
-          look_idx_q <= sel_idx_q;
-        end
-        if (look_q) begin
-          cells_q <= list;
-          rec_q   <= rec[part];
-          idx_q   <= look_idx_q;
+      // Returns to the free maps leave from flops, off the matching path
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          drain_valid_q[part] <= '0;
+          drain_addr_q[part]  <= '0;
+        end else begin
+          drain_valid_q[part] <= slot_valid;
+          drain_addr_q[part]  <= slot_addr;
         end
       end
-    end
 
-    // Returns to the free maps leave from flops, off the matching path
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        drain_valid_q[part] <= '0;
-        drain_addr_q[part]  <= '0;
-      end else begin
-        drain_valid_q[part] <= slot_valid;
-        drain_addr_q[part]  <= slot_addr;
-      end
-    end
+      // End decision
+      logic credited;
+      logic has_cells;
+      logic to_shared;
+      logic data_now;
+      logic hdr_now;
 
-    // End decision
-    logic credited;
-    logic has_cells;
-    logic to_shared;
-    logic data_now;
-    logic hdr_now;
+      assign credited  = tlp_end_i[part].status == END_GOOD
+                         || tlp_end_i[part].status == END_MALFORMED;
+      assign has_cells = tlp_end_i[part].cells != '0;
+      assign to_shared = credited && has_cells && pool_fit[part];
+      assign data_now  = credited && (!has_cells || to_shared);
+      assign hdr_now   = data_now && (hdr_out_t'(free_entries_i[part]) > hdr_out_q[part]);
 
-    assign credited  = tlp_end_i[part].status == END_GOOD
-                       || tlp_end_i[part].status == END_MALFORMED;
-    assign has_cells = tlp_end_i[part].cells != '0;
-    assign to_shared = credited && has_cells && pool_fit[part];
-    assign data_now  = credited && (!has_cells || to_shared);
-    assign hdr_now   = data_now && (hdr_out_t'(free_entries_i[part]) > hdr_out_q[part]);
+      assign end_rec.cells        = tlp_end_i[part].cells;
+      assign end_rec.in_shared    = to_shared;
+      assign end_rec.dead         = !credited;
+      assign end_rec.vc           = tlp_end_i[part].vc;
+      assign end_rec.cls          = tlp_end_i[part].cls;
+      assign end_rec.data_credits = tlp_end_i[part].data_credits;
+      assign end_rec.hdr_due      = credited && !hdr_now;
+      assign end_rec.data_due     = credited && !data_now;
 
-    assign end_rec.cells        = tlp_end_i[part].cells;
-    assign end_rec.in_shared    = to_shared;
-    assign end_rec.dead         = !credited;
-    assign end_rec.vc           = tlp_end_i[part].vc;
-    assign end_rec.cls          = tlp_end_i[part].cls;
-    assign end_rec.data_credits = tlp_end_i[part].data_credits;
-    assign end_rec.hdr_due      = credited && !hdr_now;
-    assign end_rec.data_due     = credited && !data_now;
+      assign end_valid[part]     = tlp_end_i[part].valid;
+      assign end_credited[part]  = tlp_end_i[part].valid && credited;
+      assign end_shared[part]    = tlp_end_i[part].valid && to_shared;
+      assign end_reserve[part]   = tlp_end_i[part].valid && credited && !to_shared;
+      assign end_dead[part]      = tlp_end_i[part].valid && !credited;
+      assign end_hdr_now[part]   = tlp_end_i[part].valid && hdr_now;
+      assign end_data_now[part]  = tlp_end_i[part].valid && data_now;
 
-    assign end_valid[part]     = tlp_end_i[part].valid;
-    assign end_credited[part]  = tlp_end_i[part].valid && credited;
-    assign end_shared[part]    = tlp_end_i[part].valid && to_shared;
-    assign end_reserve[part]   = tlp_end_i[part].valid && credited && !to_shared;
-    assign end_dead[part]      = tlp_end_i[part].valid && !credited;
-    assign end_hdr_now[part]   = tlp_end_i[part].valid && hdr_now;
-    assign end_data_now[part]  = tlp_end_i[part].valid && data_now;
-
-    always_comb begin
-      due_set[part] = '0;
-      if (tlp_end_i[part].valid && (end_rec.hdr_due || end_rec.data_due)) begin
-        due_set[part][tlp_end_i[part].idx] = 1'b1;
-      end
-    end
-
-`ifndef SYNTHESIS
-    // Cells listed by the free of each entry, for the record and list checks
-    int        listed_cells [HDR_ENTRIES];
-    free_req_t listed_req   [HDR_ENTRIES];
-    logic      list_matches;
-
-    always_ff @(posedge clk_i) begin
-      for (int port = 0; port < FREE_PORTS; port++) begin
-        if (req[port].valid && req[port].src == PORT_W'(part)) begin
-          listed_cells[req[port].idx] <= $countones(req[port].cell_valid);
-          listed_req[req[port].idx]   <= req[port];
+      always_comb begin
+        due_set[part] = '0;
+        if (tlp_end_i[part].valid && (end_rec.hdr_due || end_rec.data_due)) begin
+          due_set[part][tlp_end_i[part].idx] = 1'b1;
         end
       end
-    end
 
-    always_comb begin
-      list_matches = 1'b1;
-      for (int member = 0; member < MAX_TLP_CELLS; member++) begin
-        if (list_mask[member] && listed_req[look_idx_q].cells[member] != list[member]) begin
-          list_matches = 1'b0;
+  `ifndef SYNTHESIS
+      // Cells listed by the free of each entry, for the record and list checks
+      int        listed_cells [HDR_ENTRIES];
+      free_req_t listed_req   [HDR_ENTRIES];
+      logic      list_matches;
+
+      always_ff @(posedge clk_i) begin
+        for (int port = 0; port < FREE_PORTS; port++) begin
+          if (req[port].valid && req[port].src == PORT_W'(part)) begin
+            listed_cells[req[port].idx] <= $countones(req[port].cell_valid);
+            listed_req[req[port].idx]   <= req[port];
+          end
         end
       end
-    end
 
-    `GSW_ASSERT(free_matches_record,
-                !look_q || listed_cells[look_idx_q] == int'(rec[part].cells))
-    `GSW_ASSERT(free_matches_list, !look_q || list_matches)
-`endif
-    `GSW_ASSERT(free_of_ended_tlp, !look_q || !$isunknown(rec[part]))
-    `GSW_ASSERT(selected_not_pending, !sel_valid_q || !pending_q[part][sel_idx_q])
-    `GSW_ASSERT(record_into_idle_drain, !(look_q && busy_q))
-    `GSW_ASSERT(count_matches_mask, !cur_valid || $countones(cur_rem) == int'(cur_left))
+      always_comb begin
+        list_matches = 1'b1;
+        for (int member = 0; member < MAX_TLP_CELLS; member++) begin
+          if (list_mask[member] && listed_req[look_idx_q].cells[member] != list[member]) begin
+            list_matches = 1'b0;
+          end
+        end
+      end
+
+      `GSW_ASSERT(free_matches_record,
+                  !look_q || listed_cells[look_idx_q] == int'(rec[part].cells))
+      `GSW_ASSERT(free_matches_list, !look_q || list_matches)
+  `endif
+      `GSW_ASSERT(free_of_ended_tlp, !look_q || !$isunknown(rec[part]))
+      `GSW_ASSERT(selected_not_pending, !sel_valid_q || !pending_q[part][sel_idx_q])
+      `GSW_ASSERT(record_into_idle_drain, !(look_q && busy_q))
+      `GSW_ASSERT(count_matches_mask, !cur_valid || $countones(cur_rem) == int'(cur_left))
+    end else begin : g_idle
+      assign walk_take[part]     = 1'b0;
+      assign rec[part]           = '0;
+      assign walk_look_q[part]   = 1'b0;
+      assign freed[part]         = 1'b0;
+      assign freed_rec[part]     = '0;
+      assign freed_idx[part]     = '0;
+      assign drain_valid_q[part] = '0;
+      assign drain_addr_q[part]  = '0;
+      assign pending_clear[part] = '0;
+      assign due_set[part]       = '0;
+      assign end_valid[part]     = 1'b0;
+      assign end_credited[part]  = 1'b0;
+      assign end_shared[part]    = 1'b0;
+      assign end_reserve[part]   = 1'b0;
+      assign end_dead[part]      = 1'b0;
+      assign end_hdr_now[part]   = 1'b0;
+      assign end_data_now[part]  = 1'b0;
+    end
   end
 
   assign walk_acct_gnt_o       = walk_acct_rd_i.valid;

@@ -8,7 +8,9 @@ module gsw_buf_banks
   import gsw_pkg::*;
   import gsw_core_pkg::*;
   import gsw_buf_pkg::*;
-(
+#(
+  parameter int unsigned CELL_BITS = BEAT_BITS
+) (
   input  logic                                     clk_i,
   input  logic                                     rst_ni,
 
@@ -26,7 +28,10 @@ module gsw_buf_banks
   output cell_rd_rsp_t [NUM_PORTS-1:0]             cell_rd_o
 );
 
-  beat_data_t [NUM_BANKS-1:0] rdata;
+  // A reduced build for layout stores the low CELL_BITS bits of each cell
+  typedef logic [CELL_BITS-1:0] cell_bits_t;
+
+  cell_bits_t [NUM_BANKS-1:0] rdata;
 
   // ==========================================================================
   // Banks
@@ -35,13 +40,13 @@ module gsw_buf_banks
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     gsw_ram_sp #(
       .DEPTH(BANK_ROWS),
-      .WIDTH(BEAT_BITS)
+      .WIDTH(CELL_BITS)
     ) u_ram (
       .clk_i  (clk_i),
       .en_i   (bank_we_i[bank] || bank_re_i[bank]),
       .we_i   (bank_we_i[bank]),
       .addr_i (bank_we_i[bank] ? wr_row_i[bank] : rd_row_i[bank]),
-      .wdata_i(wr_data_i[bank_writer_i[bank]]),
+      .wdata_i(cell_bits_t'(wr_data_i[bank_writer_i[bank]])),
       .rdata_o(rdata[bank])
     );
 
@@ -78,7 +83,7 @@ module gsw_buf_banks
   always_comb begin
     for (int reader = 0; reader < NUM_PORTS; reader++) begin
       cell_rd_o[reader].valid = out_q[reader];
-      cell_rd_o[reader].data  = rdata[out_bank_q[reader]];
+      cell_rd_o[reader].data  = beat_data_t'(rdata[out_bank_q[reader]]);
     end
   end
 

@@ -9,7 +9,8 @@ module gsw_buf_free
   import gsw_core_pkg::*;
   import gsw_buf_pkg::*;
 #(
-  parameter int unsigned NUM_FREE = NUM_FREES
+  parameter int unsigned NUM_FREE = NUM_FREES,
+  parameter int unsigned ROWS     = BANK_ROWS
 ) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
@@ -28,30 +29,34 @@ module gsw_buf_free
 );
 
   localparam int unsigned CHUNK_BITS = 32;
-  localparam int unsigned CHUNKS     = BANK_ROWS / CHUNK_BITS;
-  localparam int unsigned CHUNK_W    = $clog2(CHUNK_BITS + 1);
+  localparam int unsigned ROW_IDX_W  = $clog2(ROWS);
+  localparam int unsigned BACK_W     = $clog2(NUM_FREE + 1);
 
-  typedef logic [BANK_ROWS-1:0] row_map_t;
+  typedef logic [ROWS-1:0] row_map_t;
 
-  row_map_t [NUM_BANKS-1:0]                          map_q;
-  logic     [NUM_BANKS-1:0]                          row_valid_q;
-  logic     [NUM_BANKS-1:0][ROW_W-1:0]               next_row_q;
-  logic     [NUM_BANKS-1:0]                          spare_valid_q;
-  logic     [NUM_BANKS-1:0][ROW_W-1:0]               spare_row_q;
-  logic     [NUM_BANKS-1:0][CHUNKS-1:0][CHUNK_W-1:0] chunk_q;
-  row_cnt_t [NUM_BANKS-1:0]                          count_q;
+  row_map_t [NUM_BANKS-1:0]              map_q;
+  logic     [NUM_BANKS-1:0]              row_valid_q;
+  logic     [NUM_BANKS-1:0][ROW_W-1:0]   next_row_q;
+  logic     [NUM_BANKS-1:0]              spare_valid_q;
+  logic     [NUM_BANKS-1:0][ROW_W-1:0]   spare_row_q;
+  row_cnt_t [NUM_BANKS-1:0]              count_q;
 
   // ==========================================================================
   // Returned rows
   // ==========================================================================
 
-  row_map_t [NUM_BANKS-1:0] returned;
+  // A reduced build for layout keeps the first ROWS rows of each bank and
+  // ignores returns above them
+  row_map_t [NUM_BANKS-1:0]             returned;
+  logic     [NUM_BANKS-1:0][BACK_W-1:0] back;
 
   always_comb begin
     returned = '0;
+    back     = '0;
     for (int index = 0; index < NUM_FREE; index++) begin
-      if (free_valid_i[index]) begin
-        returned[free_addr_i[index].bank][free_addr_i[index].row] = 1'b1;
+      if (free_valid_i[index] && int'(free_addr_i[index].row) < ROWS) begin
+        returned[free_addr_i[index].bank][ROW_IDX_W'(free_addr_i[index].row)] = 1'b1;
+        back[free_addr_i[index].bank] += BACK_W'(1);
       end
     end
   end
@@ -60,21 +65,11 @@ module gsw_buf_free
   // Maps and prefetch
   // ==========================================================================
 
-  function automatic row_cnt_t chunk_sum(logic [CHUNKS-1:0][CHUNK_W-1:0] chunks,
-                                         logic extra);
-    row_cnt_t sum;
-    sum = row_cnt_t'(extra);
-    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-      sum += row_cnt_t'(chunks[chunk]);
-    end
-    return sum;
-  endfunction
-
   // Two rows are prefetched per bank. A take arrives a cycle after its grant,
   // so in that cycle the scheduler is shown the spare row, and the map only
   // has to refill one row a cycle behind a registered take.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic [ROW_W-1:0] first_free;
+    logic [ROW_IDX_W-1:0] first_free;
     logic             any_free;
     logic             keep_valid;
     logic [ROW_W-1:0] keep_row;
@@ -83,7 +78,7 @@ module gsw_buf_free
     row_map_t         claim;
 
     gsw_buf_first #(
-      .WIDTH(BANK_ROWS),
+      .WIDTH(ROWS),
       .CHUNK(CHUNK_BITS)
     ) u_first (
       .bits_i (map_q[bank]),
@@ -108,14 +103,14 @@ module gsw_buf_free
         map_q[bank] <= (map_q[bank] | returned[bank]) & ~claim;
         if (!keep_valid) begin
           row_valid_q[bank]   <= any_free;
-          next_row_q[bank]    <= first_free;
+          next_row_q[bank]    <= ROW_W'(first_free);
           spare_valid_q[bank] <= 1'b0;
         end else begin
           row_valid_q[bank] <= 1'b1;
           next_row_q[bank]  <= keep_row;
           if (!keep_spare) begin
             spare_valid_q[bank] <= any_free;
-            spare_row_q[bank]   <= first_free;
+            spare_row_q[bank]   <= ROW_W'(first_free);
           end
         end
       end
@@ -124,25 +119,22 @@ module gsw_buf_free
     assign row_valid_o[bank] = take_i[bank] ? spare_valid_q[bank] : row_valid_q[bank];
     assign next_row_o[bank]  = take_i[bank] ? spare_row_q[bank] : next_row_q[bank];
 
-    // Ranking count, two cycles behind the map
+    // Ranking count
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        chunk_q[bank] <= '0;
-        count_q[bank] <= '0;
+        count_q[bank] <= row_cnt_t'(ROWS);
       end else begin
-        for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-          chunk_q[bank][chunk] <= CHUNK_W'($countones(map_q[bank][chunk*CHUNK_BITS+:CHUNK_BITS]));
-        end
-        count_q[bank] <= chunk_sum(chunk_q[bank], row_valid_q[bank])
-                         + row_cnt_t'(spare_valid_q[bank]);
+        count_q[bank] <= count_q[bank] + row_cnt_t'(back[bank]) - row_cnt_t'(take_i[bank]);
       end
     end
 
     `GSW_ASSERT(take_has_row, !take_i[bank] || row_valid_q[bank])
     `GSW_ASSERT(spare_behind_row, !spare_valid_q[bank] || row_valid_q[bank])
     `GSW_ASSERT(no_double_free, (returned[bank] & map_q[bank]) == '0)
-    `GSW_ASSERT(no_free_of_prefetch, !(row_valid_q[bank] && returned[bank][next_row_q[bank]]))
-    `GSW_ASSERT(no_free_of_spare, !(spare_valid_q[bank] && returned[bank][spare_row_q[bank]]))
+    `GSW_ASSERT(no_free_of_prefetch, !(row_valid_q[bank] && returned[bank][ROW_IDX_W'(next_row_q[bank])]))
+    `GSW_ASSERT(no_free_of_spare, !(spare_valid_q[bank] && returned[bank][ROW_IDX_W'(spare_row_q[bank])]))
+    `GSW_ASSERT(count_matches_map, int'(count_q[bank]) == $countones(map_q[bank])
+                                   + int'(row_valid_q[bank]) + int'(spare_valid_q[bank]))
   end
 
   assign free_rows_o = count_q;

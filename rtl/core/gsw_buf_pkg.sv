@@ -13,7 +13,7 @@ package gsw_buf_pkg;
   localparam int unsigned CELL_IDX_W      = 4;
   localparam int unsigned FREE_PORTS      = NUM_ENGINES + 1;
   localparam int unsigned WALK_PORT       = NUM_ENGINES;
-  localparam int unsigned DRAIN_PER_CYCLE = 4;
+  localparam int unsigned DRAIN_PER_CYCLE = 1;
   localparam int unsigned NUM_FREES       = NUM_PORTS * DRAIN_PER_CYCLE;
   localparam int unsigned NUM_GROUPS      = MAX_TLP_CELLS / GROUP_CELLS;
   localparam int unsigned GROUP_IDX_W     = $clog2(NUM_GROUPS);

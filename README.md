@@ -90,15 +90,16 @@ the RTL against its targets. The root-complex test (`dv/cocotb`) runs in the
 simulator under cocotb 2.1 with cocotbext-pcie 0.2.16, which `make test`
 installs from PyPI into a virtual environment in the build folder.
 `make test BUILD=DIR` keeps its outputs in DIR.
-`make model` checks the protocol models and `make synth` synthesizes each
-slice at full size (both outside CI). `make pnr`, also outside CI, lays out
-the port slice and the buffer-and-queue slice unit by unit, because both are
-past 40,000 cells and have no size parameter. The units are listed in
-`syn/pnr.mk`. Each unit under 40,000 cells is laid out, timed at both corners
-and proved equal to its RTL, from one configuration (`syn/pnr/config.mk`) and
-one SDC (`syn/gsw.sdc`). A larger unit is synthesized and reported as a
-failure. The tools each step uses, and their versions, are listed in
-`tools/README.rst`.
+`make model` checks the protocol models and `make synth` synthesizes each slice
+at full size and reports the cells of every unit (both outside CI). `make pnr`,
+also outside CI, lays out the port slice and the buffer-and-queue slice unit by
+unit, because both are past 40,000 cells and have no size parameter. The units
+are listed in `syn/pnr.mk`, which also gives the reduced sizes at which the
+free maps, the buffer accounting and the data banks are laid out. Each unit
+under 40,000 cells is laid out, timed at both corners and proved equal to its
+RTL, from one configuration (`syn/pnr/config.mk`) and one SDC (`syn/gsw.sdc`).
+A larger unit is synthesized and reported as a failure. The tools each step
+uses, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
