@@ -55,7 +55,7 @@ module gsw_buf_free
     back     = '0;
     for (int index = 0; index < NUM_FREE; index++) begin
       if (free_valid_i[index] && int'(free_addr_i[index].row) < ROWS) begin
-        returned[free_addr_i[index].bank][ROW_IDX_W'(free_addr_i[index].row)] = 1'b1;
+        returned[free_addr_i[index].bank][free_addr_i[index].row] = 1'b1;
         back[free_addr_i[index].bank] += BACK_W'(1);
       end
     end
@@ -103,14 +103,14 @@ module gsw_buf_free
         map_q[bank] <= (map_q[bank] | returned[bank]) & ~claim;
         if (!keep_valid) begin
           row_valid_q[bank]   <= any_free;
-          next_row_q[bank]    <= ROW_W'(first_free);
+          next_row_q[bank]    <= first_free;
           spare_valid_q[bank] <= 1'b0;
         end else begin
           row_valid_q[bank] <= 1'b1;
           next_row_q[bank]  <= keep_row;
           if (!keep_spare) begin
             spare_valid_q[bank] <= any_free;
-            spare_row_q[bank]   <= ROW_W'(first_free);
+            spare_row_q[bank]   <= first_free;
           end
         end
       end
@@ -131,8 +131,8 @@ module gsw_buf_free
     `GSW_ASSERT(take_has_row, !take_i[bank] || row_valid_q[bank])
     `GSW_ASSERT(spare_behind_row, !spare_valid_q[bank] || row_valid_q[bank])
     `GSW_ASSERT(no_double_free, (returned[bank] & map_q[bank]) == '0)
-    `GSW_ASSERT(no_free_of_prefetch, !(row_valid_q[bank] && returned[bank][ROW_IDX_W'(next_row_q[bank])]))
-    `GSW_ASSERT(no_free_of_spare, !(spare_valid_q[bank] && returned[bank][ROW_IDX_W'(spare_row_q[bank])]))
+    `GSW_ASSERT(no_free_of_prefetch, !(row_valid_q[bank] && returned[bank][next_row_q[bank]]))
+    `GSW_ASSERT(no_free_of_spare, !(spare_valid_q[bank] && returned[bank][spare_row_q[bank]]))
     `GSW_ASSERT(count_matches_map, int'(count_q[bank]) == $countones(map_q[bank])
                                    + int'(row_valid_q[bank]) + int'(spare_valid_q[bank]))
   end
