@@ -55,4 +55,10 @@ if {[info exists blackboxes]} {
 }
 read_rtl {*}$rtl_options $sources
 set_design_rules -same_polarity
+
+# Cells are grouped into their modules after optimisation across the
+# borders, so the count per unit costs no timing
+if {[info exists unit_counts] && $unit_counts} {
+  set_keep_hierarchy -all -across
+}
 link_design $top
