@@ -26,19 +26,25 @@ set port_load          4.0
 # Clock
 # ----------------------------------------------------------------------------
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
-set_clock_uncertainty -setup $clock_uncertainty [get_clocks clk_i]
-set_clock_uncertainty -hold $clock_hold_margin [get_clocks clk_i]
 set_clock_transition $clock_slew [get_clocks clk_i]
+
+# Ports are timed against a virtual copy of the clock. Once the tree is
+# built, layout gives it the arrival of the clock at this unit's registers,
+# because the register in the neighbouring unit sits behind the same tree.
+create_clock -name clk_io -period $clock_period
+
+set_clock_uncertainty -setup $clock_uncertainty [get_clocks {clk_i clk_io}]
+set_clock_uncertainty -hold $clock_hold_margin [get_clocks {clk_i clk_io}]
 
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
 # The reset comes from the synchronizer register in the top level, so it has
 # the same budget as a data input.
-set_input_delay -clock clk_i -max $input_delay_max [all_inputs -no_clocks]
-set_input_delay -clock clk_i -min $input_delay_min [all_inputs -no_clocks]
-set_output_delay -clock clk_i -max $output_delay_max [all_outputs]
-set_output_delay -clock clk_i -min $output_delay_min [all_outputs]
+set_input_delay -clock clk_io -max $input_delay_max [all_inputs -no_clocks]
+set_input_delay -clock clk_io -min $input_delay_min [all_inputs -no_clocks]
+set_output_delay -clock clk_io -max $output_delay_max [all_outputs]
+set_output_delay -clock clk_io -min $output_delay_min [all_outputs]
 
 set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
 set_load $port_load [all_outputs]

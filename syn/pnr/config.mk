@@ -34,6 +34,11 @@ export ADDITIONAL_LIBS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/N
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
+# Every signal pin of a register file is on its left edge. The header
+# store's 64 are placed by hand in one column per partition, each column
+# with a channel of standard cells on its left, so no pin edge faces a macro.
+export MACRO_PLACEMENT_TCL = $(if $(filter gsw_hdr_store,$(PNR_UNIT)),$(PNR_DIR)/hdr_store_macros.tcl)
+
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
@@ -43,7 +48,7 @@ PNR_MACRO_UNITS            = gsw_buf_banks gsw_buf_link gsw_hdr_store gsw_buf_ac
 
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
-export CORE_UTILIZATION    = $(if $(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),30,45)
+export CORE_UTILIZATION    = $(if $(filter gsw_hdr_store,$(PNR_UNIT)),25,$(if $(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),30,45))
 export PLACE_DENSITY       = 0.60
 
 # The queue and scheduler units have more port bits than the edge of a core
@@ -55,6 +60,13 @@ export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 # Timing repair
 # ----------------------------------------------------------------------------
 export TNS_END_PERCENT       = 100
+
+# The data banks ended detailed routing 7.7 ps short of hold at WC after the
+# repair against the global route had met it, so they are repaired with a
+# margin.
+PNR_HOLD_UNITS               = gsw_buf_banks
+export HOLD_SLACK_MARGIN     = $(if $(filter $(PNR_UNIT),$(PNR_HOLD_UNITS)),20,0)
+
 export PRE_CTS_TCL           = $(PNR_DIR)/reset_timing.tcl
 
 # ----------------------------------------------------------------------------
