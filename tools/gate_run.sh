@@ -71,17 +71,14 @@ rename_modules() {
       if ($1 == "module") { name = $2; sub(/\(.*/, "", name); names[name] = 1 }
       next
     }
-    {
-      for (name in names) {
-        if ($1 == "module" && index($2, name) == 1 \
-            && (length($2) == length(name) || substr($2, length(name) + 1, 1) == "(")) {
-          sub(name, name suffix)
-        } else if ($1 == name) {
-          $1 = name suffix
-        }
-      }
-      print
-    }' "$netlist" "$netlist"
+    # Names may hold characters special to a pattern, so they are spliced
+    $1 == "module" { name = $2; sub(/\(.*/, "", name) }
+    $1 != "module" { name = $1 }
+    name in names {
+      at = index($0, name)
+      $0 = substr($0, 1, at - 1) name suffix substr($0, at + length(name))
+    }
+    { print }' "$netlist" "$netlist"
 }
 
 cells=0

@@ -105,7 +105,7 @@ flow_vars=(
   PNR_NETLIST="$out/netlist.v"
   OPENROAD_EXE="$PNR_ROUTER"
   NUM_CORES="$PNR_CORES"
-  PNR_ALIGN_VIRTUAL_CLOCKS=1
+  POST_FLOORPLAN_TCL="$(dirname "$(realpath "$0")")/pnr_align.tcl"
 )
 (cd "$out" && make "${flow_vars[@]}" finish) > "$out/flow.log" 2>&1 || {
   echo "layout of $top stopped, see $out/flow.log" >&2
