@@ -373,7 +373,9 @@ list of missed lines and branches are written to ``build/coverage``.
 ===============
 
 Place and route and the equivalence of the routed netlists were run unit by
-unit (``make pnr-<unit>``). The four units past 40,000 cells and the logic of
-the slices outside the listed units are not laid out. The gate-level test runs
-only the control slice as a netlist, because the RAM macros of the other slices
-have no simulation model. Each of these is listed in the known issues.
+unit (``make pnr-<unit>``), not in one call of ``make pnr``. The logic of the
+slices outside the listed units is not laid out (``make pnr-glue`` counts it),
+the header store does not route clean, and the units laid out before their
+ports were timed against the virtual clock were not run again. Each of these
+is listed in the known issues. The gate-level tests (``make gate``) were run
+for every slice.

@@ -95,11 +95,34 @@ at full size and reports the cells of every unit (both outside CI). `make pnr`,
 also outside CI, lays out the port slice and the buffer-and-queue slice unit by
 unit, because both are past 40,000 cells and have no size parameter. The units
 are listed in `syn/pnr.mk`, which also gives the reduced sizes at which the
-free maps, the buffer accounting and the data banks are laid out. Each unit
-under 40,000 cells is laid out, timed at both corners and proved equal to its
-RTL, from one configuration (`syn/pnr/config.mk`) and one SDC (`syn/gsw.sdc`).
-A larger unit is synthesized and reported as a failure. The tools each step
-uses, and their versions, are listed in `tools/README.rst`.
+free maps, the buffer accounting and the data banks are laid out. The header
+store (41,972 cells) has no size parameter and is laid out at full size. A
+repeated unit is laid out once. Every unit is laid out, timed at both corners
+and proved equal to its RTL, from one configuration (`syn/pnr/config.mk`) and
+one SDC (`syn/gsw.sdc`). The ports of a unit are timed against a virtual clock
+that follows the arrival of the clock at the unit's registers once the tree
+is built, because the neighbouring register sits behind the same tree. A unit
+still past 40,000 cells is synthesized and reported as a failure. The tools
+each step uses, and their versions, are listed in `tools/README.rst`.
+
+The logic of the slices outside the units is not laid out. `make pnr-glue`
+synthesizes each module that holds units with those units left as empty
+boxes, and counts the cells that remain. They are given below.
+
+| Module | Instances | Cells outside its units, each | Units inside |
+|---|---|---|---|
+| `gsw_port` | 8 | 3,047 | `gsw_dl_rx`, `gsw_link_ctrl`, `gsw_tl_rx`, `gsw_tl_tx`, `gsw_dl_tx` |
+| `gsw_core` | 1 | 1,146 | `gsw_buf`, `gsw_qm`, `gsw_egr_sched` (8), `gsw_egr_read` (8), `gsw_int_drain` |
+| `gsw_buf` | 1 | 0 | `gsw_buf_ing` (8) and the other seven buffer units |
+| `gsw_qm` | 1 | 45,668, with the 16 register files of the link store | `gsw_qm_order`, `gsw_qm_queues` (9) |
+
+`make gate` runs the top-level test mem_write with one slice at a time as its
+synthesized netlist and the other two at RTL. The run starts from X, and a
+checker bound to the top level fails it if a control output of that slice is
+unknown in any cycle after reset (valids, readies, markers, credit limits and
+releases, status, error flags and counter events). The port slice runs as
+eight netlists, one for each `PORT_ID`. The RAM and register-file macros run
+on the models in `dv/gate`. `make pnr` runs `make gate` after the units.
 
 ## Measured results
 
@@ -122,7 +145,8 @@ that produced it; the targets are the statement of work's.
 | Issue pipeline model | 14,631 states, no error | no error | `make model` |
 | Planted faults | 30 drawn: 26 killed, 1 proved equivalent, 2 waived, 1 survivor | every one killed, proved or waived (two waivers at most) | `make mutants` |
 | Formal proofs of the FIFO, arbiters, credit gate, free list and ordering counts | 8 of 8 proved, all full (none bounded) | every proof complete | `make formal` |
-| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | 14 of 18 units routed with no violation, setup and hold met and proved equal to their RTL; 4 units past 40,000 cells not laid out | every unit | `make pnr-<unit>` |
+| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | 16 of 18 units routed with no violation, setup and hold met and proved equal to their RTL (14 of them before the ports were timed against the virtual clock); `gsw_hdr_store` fails with 10,382 router violations at best and `gsw_buf_acct` with 6,008 and open nets | every unit | `make pnr-<unit>` |
+| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 541,307 cells), the core slice (793,498) and the control slice (79,612) | passes | `make gate` |
 | Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.4% of lines, 93.7% of branches, 57 of 68 cover points | 90%, 90%, every cover point | `make coverage` |
 
 Each top-level test runs from a four-state start and from a random start state,
@@ -136,8 +160,9 @@ the random start and in Verilator, random_mix_err in Verilator, two runs
 without a coverage file, the cover points and planted fault 31) and two waived
 planted faults. The misses above, the known faults and the parts not yet
 built are listed in the known issues.
-`make pnr` was run unit by unit (`make pnr-<unit>`), not in one call, and the
-logic of the slices outside the listed units is not laid out.
+`make pnr` was run unit by unit (`make pnr-<unit>`) and `make gate` slice by
+slice, not in one call. The logic of the slices outside the units is not laid
+out.
 
 ## Known issues
 
