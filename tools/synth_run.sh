@@ -3,6 +3,8 @@
 # synth_run.sh : synthesis of one slice with timing summary
 # ============================================================================
 # usage: synth_run.sh FILELIST TOP SDC OUTDIR
+# SYNTH_PARAMS may hold NAME=VALUE overrides of the top's parameters, and
+# SYNTH_BLACKBOXES modules to leave as empty boxes.
 set -euo pipefail
 
 filelist=$(realpath "$1")
@@ -18,6 +20,8 @@ out=$4
 : "${SYNTH_THREADS:=4}"
 : "${SYNTH_EFFORT:=medium}"
 : "${SYNTH_PATHS:=20}"
+: "${SYNTH_PARAMS:=}"
+: "${SYNTH_BLACKBOXES:=}"
 
 mkdir -p "$out"
 out=$(realpath "$out")
@@ -36,7 +40,9 @@ set dont_use {$SYNTH_DONT_USE}
 set libs     {$SYNTH_LIBS $SYNTH_MACRO_LIBS}
 set lefs     {$SYNTH_LEFS}
 set defines  {$SYNTH_DEFINES}
-set params   {}
+set params   {$SYNTH_PARAMS}
+set blackboxes {$SYNTH_BLACKBOXES}
+set unit_counts 1
 source $(dirname "$(realpath "$0")")/read_design.tcl
 
 read_sdc $sdc
@@ -47,7 +53,7 @@ write_netlist \$out/netlist.v
 # Reports
 report_results
 report_memories
-report_cell_usage > \$out/cells.rpt
+report_cell_usage -flat > \$out/cells.rpt
 report_checks -path_count $SYNTH_PATHS > \$out/paths.rpt
 report_checks -path_count 100000 -slack_max 0 -format end > \$out/failing.rpt
 
@@ -56,9 +62,11 @@ report_estimate -path_count 4 > \$out/estimate.rpt
 set area 0.0
 set macros 0
 set cells [get_cells *]
+# An empty box has no area
 foreach cell \$cells {
-  set area [expr {\$area + [get_property \$cell area]}]
-  if {[get_property \$cell is_macro]} { incr macros }
+  set cell_area [get_property \$cell area]
+  if {\$cell_area ne ""} { set area [expr {\$area + \$cell_area}] }
+  if {[string is true -strict [get_property \$cell is_macro]]} { incr macros }
 }
 
 set chan [open \$out/figures.txt w]
@@ -103,11 +111,21 @@ if [[ $estimate_slack == unknown ]] \
   verdict=FAIL
 fi
 
+# Cells of every unit, two levels below the slice. The count read from the
+# netlist must match the count of synthesis, or a line went unparsed.
+"$(dirname "$(realpath "$0")")/unit_cells.py" "$out/netlist.v" "$top" 2 > "$out/units.txt" || true
+netlist_cells=$(awk -v top="$top" '$1 == top {print $3; exit}' "$out/units.txt")
+if [[ $netlist_cells != "$(awk '$1 == "cells" {print $2}' "$out/figures.txt")" ]]; then
+  echo "unit count of $top does not match its netlist" >&2
+  verdict=FAIL
+fi
+
 {
   cat "$out/figures.txt"
   printf '%-16s %s\n' failing_ends "$failing"
   printf '%-16s %s\n' est_slack_ps "$estimate_slack"
   printf '%-16s %s\n' timing "$verdict"
+  cat "$out/units.txt"
 } > "$out/summary.txt"
 
 cat "$out/summary.txt"
