@@ -175,6 +175,7 @@ package gsw_dll_tb_pkg;
     bit       nullified;
     bit       aborted;
     bit       may_skip;
+    bit       ignored;
   endclass
 
 endpackage

@@ -82,6 +82,9 @@ module tb_dll_rx;
   int    partner_window = 64;
   int    partner_timer  = 1500;
   bit    check_latency  = 1'b0;
+  int    cut_beats      = 0;
+  int    clash_beat     = -1;
+  int    clash_slot     = 0;
 
   // --------------------------------------------------------------------------
   // Shared state
@@ -109,6 +112,9 @@ module tb_dll_rx;
   int       back_due[$];
   bit       back_nak[$];
   seq_num_t back_seq[$];
+
+  // Every Ack and Nak taken, in order, as {nak, seq}
+  logic [12:0] acknak_log[$];
 
   // Link TLPs in send order, and expected DLLP decodes
   link_tlp     sent_q[$];
@@ -351,7 +357,7 @@ module tb_dll_rx;
     sent_q.push_back(tlp);
     n_sent++;
     for (int b = 0; b < n_beats; b++) begin
-      if (b > 0 && abort_request) begin
+      if (b > 0 && (abort_request || b == cut_beats)) begin
         tlp.aborted = 1'b1;
         return;
       end
@@ -372,6 +378,7 @@ module tb_dll_rx;
       for (int lane = 0; lane < LANES; lane++) begin
         beat.data[lane] = (b * LANES + lane < n_words) ? tlp.words[b * LANES + lane] : $urandom();
       end
+      if (b == clash_beat) beat.dllp_valid[clash_slot] = 1'b1;
       drive(beat, (b == n_beats - 1) ? (n_words - 1) % LANES + 1 : LANES);
     end
   endtask
@@ -420,7 +427,7 @@ module tb_dll_rx;
       $display("[%0d] TLP %0d (bad %0b, nullified %0b) not forwarded", cycle, tlp.seq, tlp.bad,
                tlp.nullified);
     end
-    if (tlp.may_skip || tlp.aborted || tlp.epoch != epoch) begin
+    if (tlp.may_skip || tlp.aborted || tlp.ignored || tlp.epoch != epoch) begin
       return;
     end
     if ((!prev_valid || prev_good) && tlp.seq == seq_of(nrs_abs)) begin
@@ -457,6 +464,9 @@ module tb_dll_rx;
     end
     if (tlp.may_skip) begin
       fail($sformatf("TLP %0d received in DL_Inactive was forwarded", tlp.seq));
+    end
+    if (tlp.ignored) begin
+      fail($sformatf("TLP %0d started inside an open TLP was forwarded", tlp.seq));
     end
     if (seen.nullified != (tlp.nullified || tlp.aborted)) begin
       fail($sformatf("TLP %0d forwarded with nullify %0b", tlp.seq, seen.nullified));
@@ -546,6 +556,7 @@ module tb_dll_rx;
       fail($sformatf("Ack %0d taken while %0d was delivered long before", seq, seq_of(nrs_abs - 1)));
     end
     last_ack_abs = abs_index;
+    acknak_log.push_back({nak, seq});
     if (abs_index > acked_abs) begin
       acked_abs = abs_index;
     end
@@ -1016,6 +1027,139 @@ module tb_dll_rx;
     expect_ack(9, 300);
   endtask
 
+
+  // Directed traffic without idle beats inside TLPs
+  task automatic start_directed(input logic [15:0] limit);
+    acknak_limit   = limit;
+    pct_gap_inside = 0;
+    start_link();
+  endtask
+
+  // A start inside an open TLP nullifies the open one and hides the new one
+  task automatic nested_round(input int first, input int inner_payload);
+    link_tlp inner;
+    void'(body_of(next_id + 2));
+    unique_tlps[next_id].words     = make_tlp(next_id, 64, 40);
+    unique_tlps[next_id + 1].words = make_tlp(next_id + 1, inner_payload);
+    cut_beats = 2;
+    send_abs(first, 1'b0);
+    cut_beats = 0;
+    if (!sent_q[$].aborted) begin
+      fail($sformatf("TLP %0d was not cut", first));
+    end
+    inner         = partner_frame(first + 1, 1'b0);
+    inner.ignored = 1'b1;
+    send_tlp(inner);
+    wait_cycles(40);
+    if (last_id == p_abs_id[first] || last_id == p_abs_id[first + 1]) begin
+      fail($sformatf("TLP %0d or %0d delivered across the nested start", first, first + 1));
+    end
+
+    // The partner replays both, and reception goes on
+    for (int i = first; i < first + 3; i++) send_abs(i, 1'b0);
+    expect_ack(first + 2, 300);
+    if (last_id != p_abs_id[first + 2]) begin
+      fail($sformatf("replay of %0d to %0d after the nested start was not delivered", first,
+                     first + 2));
+    end
+  endtask
+
+  task automatic test_nested_start();
+    start_directed(16'd30);
+    for (int i = 0; i < 5; i++) send_abs(i, 1'b0);
+    expect_ack(4, 300);
+    nested_round(5, 32);
+    nested_round(8, 0);
+    if (n_null < 2) begin
+      fail($sformatf("%0d TLPs nullified for two nested starts", n_null));
+    end
+  endtask
+
+  // Slot marked valid on TLP lanes: ignored, and the TLP is received intact
+  task automatic clash_round(input int index, input int beat, input int slot);
+    int id;
+    int lane;
+    id = next_id;
+    void'(body_of(id));
+    unique_tlps[id].words = make_tlp(id, 14, 14);
+
+    // The clashing lanes hold a well-formed Ack, which must not be decoded
+    lane = beat * LANES + 2 * slot - 1;
+    if (lane >= 3 && lane + 1 < unique_tlps[id].words.size()) begin
+      unique_tlps[id].words[lane]     = acknak_body(1'b0, seq_of(index));
+      unique_tlps[id].words[lane + 1] = {16'h0000, crc16_body(acknak_body(1'b0, seq_of(index)))};
+    end
+    clash_beat = beat;
+    clash_slot = slot;
+    pct_dllp   = 100;
+    send_abs(index, 1'b0);
+    clash_beat = -1;
+    pct_dllp   = 0;
+    wait_cycles(30);
+    if (last_id != id) begin
+      fail($sformatf("TLP %0d with a clashing slot %0d in beat %0d was not delivered", index,
+                     slot, beat));
+    end
+  endtask
+
+  task automatic test_dllp_clash();
+    pct_dllp = 0;
+    start_directed(16'd30);
+    for (int i = 0; i < 3; i++) send_abs(i, 1'b0);
+    clash_round(3, 0, 0);
+    clash_round(4, 1, 2);
+    clash_round(5, 1, 3);
+    clash_round(6, 2, 1);
+    expect_ack(6, 300);
+    if (n_bad_dllp != 0) begin
+      fail($sformatf("bad_dllp_o %0d times for slots marked on TLP lanes", n_bad_dllp));
+    end
+  endtask
+
+  // A Nak waiting on the transmitter replaces the Ack before it and is sent
+  // ahead of the Ack that a later good TLP schedules
+  task automatic test_nak_over_ack();
+    int naks;
+    start_directed(16'd20);
+    for (int i = 0; i < 3; i++) send_abs(i, 1'b0);
+    expect_ack(2, 300);
+
+    ack_ready_pct = 0;
+    wait_cycles(2);
+    acknak_log.delete();
+    send_abs(3, 1'b0);
+    send_abs(4, 1'b0);
+    wait_cycles(int'(acknak_limit) + 20);
+    if (!acknak_valid || acknak_nak) begin
+      fail("no Ack waiting for the transmitter");
+    end
+    send_abs(5, 1'b1);
+    wait_cycles(20);
+    if (!acknak_valid || !acknak_nak || acknak_seq != seq_of(4)) begin
+      fail($sformatf("request %0b %0b %0d waits instead of Nak 4", acknak_valid, acknak_nak,
+                     acknak_seq));
+    end
+    send_abs(5, 1'b0);
+    send_abs(6, 1'b0);
+    wait_cycles(int'(acknak_limit) + 20);
+
+    ack_ready_pct = 100;
+    wait_cycles(40);
+
+    // The Nak goes first and alone, and the last request names 6. It may
+    // still name 4, or take the newer number once 5 and 6 have passed.
+    naks = 0;
+    foreach (acknak_log[i]) naks += acknak_log[i][12];
+    if (acknak_log.size() == 0 || !acknak_log[0][12] || naks != 1 ||
+        acknak_log[$][11:0] != seq_of(6)) begin
+      fail($sformatf("Acks and Naks taken %p, expected one Nak first and 6 named last",
+                     acknak_log));
+    end
+    if (acknak_log.size() != 0 && acknak_log[0] == {1'b1, seq_of(6)}) bad_abs.delete();
+    send_abs(7, 1'b0);
+    expect_ack(7, 300);
+  endtask
+
   initial begin
     phy_rx       = '0;
     dl_state     = DL_INACTIVE;
@@ -1036,6 +1180,9 @@ module tb_dll_rx;
       "rx_nak_once":  `GSW_TEST(test_nak_once())
       "rx_duplicate": `GSW_TEST(test_duplicate())
       "rx_link_down": `GSW_TEST(test_link_down())
+      "rx_nested_start": `GSW_TEST(test_nested_start())
+      "rx_dllp_clash": `GSW_TEST(test_dllp_clash())
+      "rx_nak_over_ack": `GSW_TEST(test_nak_over_ack())
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
