@@ -26,7 +26,7 @@ Part                       Function
 PHY model                  Paces receive beats at the x4 Gen4 rate (0.547 beats a cycle),
                            offers transmit ready at the same rate, drives LinkUp, follows
                            ``link_disable_o`` and injects bad LCRC, bad DLLP CRC, nullified
-                           TLPs and link-down
+                           TLPs, framing violations and link-down
 Link partner               Own data link layer (sequence numbers, LCRC, replay, Ack and Nak),
                            FC init, finite, infinite or worked-example credits, a transmit
                            credit gate and UpdateFC back to the switch
@@ -142,6 +142,23 @@ dll_limits                 Ack latency and replay timer limits at two settings e
 completer_hold             Back-to-back configuration and locked reads while port 0 holds
                            completion credits
 port_arb_weights           Port arbitration shares at equal and unequal weights
+err_fwd_full               ERR_COR messages from port 3 while port 0 has no posted credits. The
+                           forwarding queue fills, later messages are dropped and counted, and the
+                           kept ones leave in arrival order once credits return
+intx_busy                  Four upstream INTx wires rise and fall while port 0 has no posted
+                           credits. Changes meet held messages, and every change leaves in order
+msi_busy                   MSIs of four bridges fill the message queue, and a fifth bridge's level
+                           falls and rises while its MSI is held. The Pending Bit is set and both
+                           MSIs leave in order
+acs_redirect_both          P2P Request and Completion Redirect together on one bridge, then cleared
+dpc_release_wait           DPC release while writes still reach the contained port. Trigger Status
+                           reads 0, the port stays contained until the flush ends, then relinks
+axi_stall                  BREADY and RREADY held back by the manager, reads after writes, SLVERR
+bcast_settle_full          Broadcasts behind a port short of posted credits, each first received
+                           with a bad LCRC, so settle entries and copy queues fill. Copies leave
+                           in fence order once credits return
+rx_framing                 A DLLP slot marked on TLP lanes and a TLP started inside an open TLP,
+                           each a Receiver Error, with the TLPs delivered
 ========================== ===========================================================================
 
 5.3 Unit Tests

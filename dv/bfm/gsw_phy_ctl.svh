@@ -35,6 +35,8 @@ class gsw_phy_ctl;
   int unsigned tx_bad_lcrc;
   int unsigned tx_bad_dllp;
   int unsigned rx_framing;
+  int unsigned rx_nested;
+  int unsigned rx_clash;
   int unsigned rx_lcrc_per_mille;
   int unsigned tx_lcrc_per_mille;
 
@@ -60,6 +62,8 @@ class gsw_phy_ctl;
   longint unsigned injected_rx_nullify;
   longint unsigned injected_rx_dllp;
   longint unsigned injected_rx_framing;
+  longint unsigned injected_rx_nested;
+  longint unsigned injected_rx_clash;
   longint unsigned injected_tx_lcrc;
   longint unsigned injected_tx_dllp;
   longint unsigned link_drops;

@@ -144,6 +144,13 @@ module gsw_phy_model
       if (forward_q && up && partner_beat_i.valid) begin
         beat = partner_beat_i;
         ctl.rx_beats++;
+
+        // A DLLP slot marked on the lanes of a TLP beat that is not its last
+        if ((beat.tlp_start || rx_in_tlp) && !beat.tlp_end && ctl.rx_clash != 0) begin
+          beat.dllp_valid[3] = 1'b1;
+          ctl.rx_clash--;
+          ctl.injected_rx_clash++;
+        end
         if (beat.tlp_start) begin
           rx_in_tlp  = 1'b1;
           rx_corrupt = ctl.picked(1'b0, ctl.rx_tlps) ||
@@ -170,6 +177,12 @@ module gsw_phy_model
         beat.end_lane = 3'd3;
         ctl.rx_framing--;
         ctl.injected_rx_framing++;
+      end else if (forward_q && up && !rx_in_tlp && ctl.rx_nested != 0) begin
+        // A TLP start that never ends, so the partner's next TLP starts inside it
+        beat.valid     = 1'b1;
+        beat.tlp_start = 1'b1;
+        ctl.rx_nested--;
+        ctl.injected_rx_nested++;
       end
       if (!up) rx_in_tlp = 1'b0;
       phy_rx_o <= beat;

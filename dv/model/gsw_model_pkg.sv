@@ -1778,6 +1778,7 @@ package gsw_model_pkg;
   // ==========================================================================
   class gsw_tlp_parser;
     bit        busy;
+    bit        ignoring;
     dword_t    words[$];
     logic [31:0] crc;
 
@@ -1795,7 +1796,8 @@ package gsw_model_pkg;
     endfunction
 
     function void clear();
-      busy = 1'b0;
+      busy     = 1'b0;
+      ignoring = 1'b0;
       words.delete();
     endfunction
 
@@ -1807,7 +1809,10 @@ package gsw_model_pkg;
       if (!beat.valid) begin
         return;
       end
-      if (beat.tlp_start) begin
+      // A start inside an open TLP drops it, and the new TLP is ignored to its end
+      if (beat.tlp_start && busy) begin
+        ignoring = 1'b1;
+      end else if (beat.tlp_start) begin
         busy    = 1'b1;
         started = 1'b1;
         words.delete();
@@ -1815,6 +1820,13 @@ package gsw_model_pkg;
         seq     = beat.data[0][SEQ_W-1:0];
       end
       if (!busy) begin
+        return;
+      end
+      if (ignoring) begin
+        if (beat.tlp_end) begin
+          busy     = 1'b0;
+          ignoring = 1'b0;
+        end
         return;
       end
       first_lane = 0;
@@ -2325,6 +2337,8 @@ package gsw_model_pkg;
     // ------------------------------------------------------------------------
     function void rx_beat(int port, phy_beat_t beat, bit link_up);
       gsw_ref_tlp tlp;
+      int         last_tlp_lane;
+      bit         framing;
       model.now = cycle;
       sb.now    = cycle;
       if (!link_up) begin
@@ -2354,14 +2368,25 @@ package gsw_model_pkg;
         end
       end
 
-      // Partner credit advertisements
+      // Framing: an end outside a TLP, a start inside one, or a DLLP slot on
+      // its lanes makes one Receiver Error for the beat
+      last_tlp_lane = -1;
+      if (beat.tlp_start || rx_parser[port].busy) begin
+        last_tlp_lane = beat.tlp_end ? int'(beat.end_lane) : LANES - 1;
+      end
+      framing = (beat.tlp_end && !beat.tlp_start && !rx_parser[port].busy) ||
+                (beat.tlp_start && rx_parser[port].busy);
+
+      // Partner credit advertisements, except in slots on TLP lanes
       for (int slot = 0; slot < DLLP_SLOTS; slot++) begin
-        if (beat.dllp_valid[slot]) begin
+        if (beat.dllp_valid[slot] && 2 * slot <= last_tlp_lane) begin
+          framing = 1'b1;
+        end else if (beat.dllp_valid[slot]) begin
           partner_dllp(port, beat.data[2*slot], beat.data[2*slot+1]);
         end
       end
 
-      if (beat.tlp_end && !beat.tlp_start && !rx_parser[port].busy) begin
+      if (framing) begin
         log_link_error(port, 1'b0, COR_RECEIVER);
       end
       rx_parser[port].take(beat);
