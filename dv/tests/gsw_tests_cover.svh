@@ -371,9 +371,10 @@ endtask
 // Broadcast settle table full
 // ============================================================================
 // Partner 3 withholds posted credits, so the copy of the first broadcast waits
-// behind writes to port 3 and holds its settle entry. Each later broadcast is
-// first discarded, for its own bad LCRC or behind a bad TLP, and takes an
-// entry, and then arrives again on the partner's replay. The table fills while port 3's copy
+// behind writes to port 3 and holds its settle entry. Broadcasts on TC2 are
+// discarded by the internal function. Each later broadcast is first discarded,
+// for its own bad LCRC or behind a bad TLP, and then arrives again on the
+// partner's replay. Discarded broadcasts hold entries behind the first. The table fills while port 3's copy
 // queue fills. No copy of a later broadcast may leave before port 3 has room,
 // and once partner 3 returns credits every broadcast is copied once to every
 // port, in fence order with the writes around it.
@@ -382,18 +383,24 @@ task automatic test_bcast_settle_full();
   localparam int ROUNDS  = 8;
   localparam bit [31:0] TAG = 32'h5E77_0000;
   bit [31:0] bcast_before;
+  bit [31:0] drop_before;
   int        copies[NUM_PORTS][ROUNDS];
   int        queued;
 
   partners[BLOCKED].set_credits(0, CLASS_P, 4, 64);
   irq_bring_up();
   axi_read(AXI_INT_MSG_BCAST, bcast_before);
+  axi_read(AXI_INT_MSG_DROP, drop_before);
 
   partners[BLOCKED].withhold[0][int'(CLASS_P)] = 1'b1;
   for (int count = 0; count < 6; count++) begin
     partners[0].send(make_write(0, BLOCKED, 4));
   end
   vendor_broadcast(TAG);
+  for (int count = 0; count < ROUNDS - 1; count++) begin
+    partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0,
+                                 TAG + 32'h100 + 32'(count), , 2));
+  end
   wait_cycles(400);
   // The bad TLP is the broadcast itself, or a long write right before it, so
   // that the broadcast is squashed behind it
@@ -431,6 +438,7 @@ task automatic test_bcast_settle_full();
   partners[BLOCKED].release_held(0, CLASS_P);
   irq_settle(2000);
   check_counter(AXI_INT_MSG_BCAST, bcast_before, ROUNDS, "INT_MSG_BCAST");
+  check_counter(AXI_INT_MSG_DROP, drop_before, ROUNDS - 1, "INT_MSG_DROP");
   model_close(100000);
 endtask
 
