@@ -266,12 +266,13 @@ endtask
 // reaching it while software releases it: Trigger Status reads 0 at once, the
 // port stays contained and its link held until the writes stop and the buffer
 // slice is empty, and then it relinks and carries traffic.
+bit flooding;
+
 task automatic test_dpc_release_wait();
   localparam int PORT = 3;
   int          sources[4] = '{0, 1, 2, 4};
   logic [31:0] status;
   bit          ok;
-  bit          flooding;
   longint      start;
 
   bring_up();
@@ -284,7 +285,8 @@ task automatic test_dpc_release_wait();
   axi_read(port_reg(PORT, 16'h0000), status);
   if (!status[9]) tb_error($sformatf("PORT_STATUS %08h does not show containment", status));
 
-  // Writes keep arriving for the contained port
+  // Writes keep arriving for the contained port. The flag is a module
+  // variable because a forked process may hold its own copy of a local.
   flooding = 1'b1;
   fork
     while (flooding) begin
