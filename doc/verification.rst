@@ -364,6 +364,24 @@ operator. Points are summed over instances and testbenches. The cover points
 of the test plan are the ``GSW_COVER`` points of the RTL, and a point that no
 build holds counts as missed. The testbench declares no cover points.
 
+The cover points that the regular traffic leaves unhit are reached by the
+directed tests below, each of which also checks the outcome of its case.
+
+============================== ============== ==================================
+Cover point                    Module         Test
+============================== ============== ==================================
+settle_full_hold               gsw_int_drain  bcast_settle_full
+acs_redirect_on                gsw_acs        acs_redirect_both
+dpc_release_waits              gsw_dpc        dpc_release_wait
+err_msg_fwd_full_drop          gsw_err_msg    err_fwd_full
+cover_busy                     gsw_intx       intx_busy
+cover_send_while_busy          gsw_msi        msi_busy
+cover_b_stall, cover_r_stall   gsw_mgmt_axi   axi_stall
+c_nak_over_ack                 gsw_ack_sched  rx_nak_over_ack
+c_nested_start                 gsw_dl_rx      rx_nested_start, rx_framing
+c_dllp_clash                   gsw_dl_rx      rx_dllp_clash, rx_framing
+============================== ============== ==================================
+
 Code is excluded only where it never runs in operation, such as a constant
 function evaluated at elaboration. The exclusions are listed in
 ``dv/coverage/exclusions.txt``, each with the text of its first and last line
@@ -381,6 +399,11 @@ Lines          at least 90%     97.4% of 4,753
 Branches       at least 90%     93.7% of 1,665
 Cover points   every one hit    57 of 68
 ============== ================ =====================
+
+These figures are from the last full run of ``make coverage``, before the
+directed tests of the cover-point table were added. Each of those tests was run
+alone in Verilator and hits its points, but the merged figure has not been
+measured again.
 
 A run without its coverage file, a merge that fails or a line of the merged
 file that cannot be read fails the check as well. The table per file and the
