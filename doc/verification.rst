@@ -26,7 +26,7 @@ Part                       Function
 PHY model                  Paces receive beats at the x4 Gen4 rate (0.547 beats a cycle),
                            offers transmit ready at the same rate, drives LinkUp, follows
                            ``link_disable_o`` and injects bad LCRC, bad DLLP CRC, nullified
-                           TLPs and link-down
+                           TLPs, framing violations and link-down
 Link partner               Own data link layer (sequence numbers, LCRC, replay, Ack and Nak),
                            FC init, finite, infinite or worked-example credits, a transmit
                            credit gate and UpdateFC back to the switch
@@ -183,6 +183,23 @@ fanin_512                  512-byte writes from seven sources to port 3, then to
                            delivered once and in source order, egress beat use printed
 linkup_traffic             Writes, reads and completions from port 0 streamed to port 4 across four
                            link-downs and link-ups, each sent in order or counted, reads answered
+err_fwd_full               ERR_COR messages from port 3 while port 0 has no posted credits. The
+                           forwarding queue fills, later messages are dropped and counted, and the
+                           kept ones leave in arrival order once credits return
+intx_busy                  Four upstream INTx wires rise and fall while port 0 has no posted
+                           credits. Changes meet held messages, and every change leaves in order
+msi_busy                   MSIs of four bridges fill the message queue, and a fifth bridge's level
+                           falls and rises while its MSI is held. The Pending Bit is set and both
+                           MSIs leave in order
+acs_redirect_both          P2P Request and Completion Redirect together on one bridge, then cleared
+dpc_release_wait           DPC release while writes still reach the contained port. Trigger Status
+                           reads 0, the port stays contained until the flush ends, then relinks
+axi_stall                  BREADY and RREADY held back by the manager, reads after writes, SLVERR
+bcast_settle_full          Broadcasts behind a port short of posted credits, each first received
+                           with a bad LCRC, so settle entries and copy queues fill. Copies leave
+                           in fence order once credits return
+rx_framing                 A DLLP slot marked on TLP lanes and a TLP started inside an open TLP,
+                           each a Receiver Error, with the TLPs delivered
 ========================== ===========================================================================
 
 Every test from ``order_wrap_read`` to ``qm_contain_sweep`` ends with a probe
@@ -440,6 +457,24 @@ operator. Points are summed over instances and testbenches. The cover points
 of the test plan are the ``GSW_COVER`` points of the RTL, and a point that no
 build holds counts as missed. The testbench declares no cover points.
 
+The cover points that the regular traffic leaves unhit are reached by the
+directed tests below, each of which also checks the outcome of its case.
+
+============================== ============== ==================================
+Cover point                    Module         Test
+============================== ============== ==================================
+settle_full_hold               gsw_int_drain  bcast_settle_full
+acs_redirect_on                gsw_acs        acs_redirect_both
+dpc_release_waits              gsw_dpc        dpc_release_wait
+err_msg_fwd_full_drop          gsw_err_msg    err_fwd_full
+cover_busy                     gsw_intx       intx_busy
+cover_send_while_busy          gsw_msi        msi_busy
+cover_b_stall, cover_r_stall   gsw_mgmt_axi   axi_stall
+c_nak_over_ack                 gsw_ack_sched  rx_nak_over_ack
+c_nested_start                 gsw_dl_rx      rx_nested_start, rx_framing
+c_dllp_clash                   gsw_dl_rx      rx_dllp_clash, rx_framing
+============================== ============== ==================================
+
 Code is excluded only where it never runs in operation, such as a constant
 function evaluated at elaboration. The exclusions are listed in
 ``dv/coverage/exclusions.txt``, each with the text of its first and last line
@@ -457,6 +492,11 @@ Lines          at least 90%     97.4% of 4,753
 Branches       at least 90%     93.7% of 1,665
 Cover points   every one hit    57 of 68
 ============== ================ =====================
+
+These figures are from the last full run of ``make coverage``, before the
+directed tests of the cover-point table were added. Each of those tests was run
+alone in Verilator and hits its points, but the merged figure has not been
+measured again.
 
 A run without its coverage file, a merge that fails or a line of the merged
 file that cannot be read fails the check as well. The table per file and the

@@ -458,6 +458,7 @@ module tb_top;
       if (!found) gsw_run_err_test(test_name, found);
       if (!found) gsw_run_order_test(test_name, found);
       if (!found) gsw_run_review_test(test_name, found);
+      if (!found) gsw_run_cover_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();
