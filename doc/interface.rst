@@ -130,10 +130,13 @@ DL_Active.
 
 A received TLP is checked on its first beat against NEXT_RCV_SEQ. A TLP with
 an earlier sequence number (a duplicate, within the last 2,048) is discarded and
-an Ack is scheduled. A TLP with a later number is discarded and causes a Nak. A
-TLP whose LCRC fails causes a Nak, is discarded, and is reported as a Bad TLP.
-Exactly one Nak is sent per error: NAK_SCHEDULED stays set until the next good
-TLP, and no further Nak is sent meanwhile. A nullified TLP is discarded
+an Ack is scheduled. A TLP with a later number is discarded, causes a Nak and
+is reported as a Bad TLP. A TLP whose LCRC fails causes a Nak, is discarded, and
+is reported as a Bad TLP. Exactly one Nak is sent per error: NAK_SCHEDULED
+stays set until the next good TLP, and no further Nak is sent meanwhile. An Ack
+or Nak names NEXT_RCV_SEQ − 1 as it stands when the DLLP is sent, so a Nak that
+is still waiting when good TLPs arrive names the last of them and stands for
+their Ack. A nullified TLP is discarded
 silently. Good TLPs are acknowledged by an Ack naming the last good sequence
 number, coalesced under the AckNak latency timer (default 100 cycles). A DLLP
 whose CRC-16 fails is discarded and reported as a Bad DLLP.
