@@ -1897,6 +1897,19 @@ package gsw_model_pkg;
     localparam int ACTIVATE_SETTLE = 100;
     gsw_ref_tlp    inactive_routed[NUM_PORTS][$];
 
+    // Replays seen on the transmit stream. A replay that starts within NAK_REPLAY_WINDOW
+    // cycles of an accepted Nak is taken as that Nak's replay, and any other as a replay
+    // timer expiry. The window lies below the smallest replay timer limit that a test
+    // sets (150 cycles).
+    localparam int NAK_REPLAY_WINDOW = 100;
+    bit            nak_seen[NUM_PORTS];
+    longint        nak_cycle[NUM_PORTS];
+    bit            tx_resending[NUM_PORTS];
+    seq_num_t      last_resend_seq[NUM_PORTS];
+    longint        tx_start_cycle[NUM_PORTS];
+    int            timer_replays[NUM_PORTS];
+    int            nak_replays[NUM_PORTS];
+
     // Headers of TLPs that a partner sends beyond the switch's advertisement
     dword_t        overflow_headers[NUM_PORTS][$];
 
@@ -1946,6 +1959,8 @@ package gsw_model_pkg;
         link_down(port);
         disable_since_up[port] = 1'b0;
         contained_cycle[port]  = 0;
+        timer_replays[port]    = 0;
+        nak_replays[port]      = 0;
       end
       clear_figures();
     endfunction
@@ -2150,6 +2165,8 @@ package gsw_model_pkg;
       tx_in_tlp[port]          = 1'b0;
       tx_tlp_beats[port]       = 0;
       tx_new[port]             = 1'b0;
+      nak_seen[port]           = 1'b0;
+      tx_resending[port]       = 1'b0;
       link_was_up[port]        = 1'b0;
       dl_active[port]          = 1'b0;
       for (int vc = 0; vc < NUM_VCS; vc++) begin
@@ -2402,6 +2419,11 @@ package gsw_model_pkg;
         return;
       end
       dllp = dllp_decode(body);
+      if (dllp.kind == DLLP_KIND_NAK) begin
+        nak_seen[port]  = 1'b1;
+        nak_cycle[port] = cycle;
+        return;
+      end
       if (dllp.kind != DLLP_KIND_INITFC1 && dllp.kind != DLLP_KIND_INITFC2 &&
           dllp.kind != DLLP_KIND_UPDATEFC) begin
         return;
@@ -2473,6 +2495,31 @@ package gsw_model_pkg;
       return 1'b1;
     endfunction
 
+    // A resent TLP that does not follow the previous one in order begins a replay.
+    // Without a Nak just before it, the replay timer expired, which is logged.
+    function void note_resend(int port, seq_num_t seq);
+      bit by_nak;
+      if (tx_resending[port] && seq == last_resend_seq[port] + 12'd1) begin
+        last_resend_seq[port] = seq;
+        return;
+      end
+      tx_resending[port]    = 1'b1;
+      last_resend_seq[port] = seq;
+      by_nak = nak_seen[port] && nak_cycle[port] <= tx_start_cycle[port] &&
+               tx_start_cycle[port] - nak_cycle[port] <= NAK_REPLAY_WINDOW;
+      if (verbose) begin
+        $display("[MODEL] @%0d port %0d replay from seq %0d on %s", cycle, port, seq,
+                 by_nak ? "a Nak" : "the replay timer");
+      end
+      if (by_nak) begin
+        nak_replays[port]++;
+        nak_seen[port] = 1'b0;
+        return;
+      end
+      timer_replays[port]++;
+      log_link_error(port, 1'b0, COR_REPLAY_TIMEOUT);
+    endfunction
+
     // ------------------------------------------------------------------------
     // Transmit stream of port p (switch to partner)
     // ------------------------------------------------------------------------
@@ -2519,6 +2566,7 @@ package gsw_model_pkg;
                  tx_parser[port].seq, beat.data[1], beat.data[2], beat.data[3]);
       end
       if (tx_parser[port].started) begin
+        tx_start_cycle[port] = cycle;
         tx_new[port] = tx_parser[port].seq == tx_next[port];
         if (tx_new[port] && beat.data[1] != 32'h0) begin
           header_only     = new();
@@ -2565,9 +2613,12 @@ package gsw_model_pkg;
         if (distance == 0 || distance > 12'd2048) begin
           error($sformatf("port %0d: TLP seq %0d sent while %0d was expected", port,
                           tx_parser[port].seq, tx_next[port]));
+        end else begin
+          note_resend(port, tx_parser[port].seq);
         end
         return;
       end
+      tx_resending[port] = 1'b0;
       tx_next[port]++;
       tx_new[port] = 1'b0;
       tlp = tlp_from_dws(tx_parser[port].tlp_words);

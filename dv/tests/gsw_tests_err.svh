@@ -229,7 +229,6 @@ task automatic test_aer_classes();
   end
   partners[6].mute_acks = 1'b0;
   if (phys[6].retrain_requests == 0) tb_error("port 6 never requested a retrain");
-  model_env.log_link_error(6, 1'b0, gsw_model_pkg::COR_REPLAY_TIMEOUT);
   model_env.log_link_error(6, 1'b0, gsw_model_pkg::COR_REPLAY_ROLL);
   settle_errors();
 
