@@ -41,6 +41,19 @@ Link checker               LCRC, sequence numbers and the partner's credit limit
 Watchdog                   Fails a test after a bound of cycles
 ========================== ==================================================================
 
+The reference model takes the expiry of a port's replay timer from its
+transmit stream, because the specification gives the timer's limit but leaves
+the moment of expiry to the timing of the partner's Acks. A resent TLP that does
+not follow the previous resent TLP in sequence starts a replay. A replay that
+starts within 100 cycles after an accepted Nak is that Nak's replay. Any other
+replay is a timer expiry, and the model logs Replay Timer Timeout at the bridge
+of the port, with the usual masking and reporting. A timer replay must occur when
+the partner already holds a Nak and its next expected TLP arrives bad again,
+because no second Nak will come. If the port then does not replay, the TLP is
+never delivered and the scoreboard fails the test. The model accepts a timer
+replay in other cases as well (a lost Ack, for example), and then requires the
+status bit. When the timer expires is checked only by ``dll_limits``.
+
 A test ends with the line ``RESULT: PASS name`` or ``RESULT: FAIL name``, and a
 target test also prints a ``FIGURE:`` line with its measured value.
 
@@ -103,6 +116,11 @@ lcrc_cut_through           LCRC failure of a TLP whose copy is already being sen
 upstream_linkdown_flight   Port 0 link-down with completions in flight (R14)
 ingress_linkdown_cut       Ingress link-down during cut-through
 random_mix_err             Random traffic with error injection and DPC events
+replay_timeout_nak_held    One write from port 0 to port 5 with its first transmission and the copy
+                           replayed after the Nak given a bad LCRC: one Nak, one delivery, a replay
+                           on the timer, Replay Timer Timeout at bridge 5, NAK_RX up by 1 and REPLAY
+                           by 2. With only the first transmission bad, REPLAY rises by 1 and no
+                           timeout is logged
 hp_slot_events             Every slot event with its status bit, MSI or INTx and clearing
 hp_power                   Power good late, never and lost, power fault while powering, a card
                            pulled while powering, a second command while powering

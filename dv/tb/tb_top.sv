@@ -454,6 +454,7 @@ module tb_top;
       gsw_run_test(test_name, found);
       if (!found) gsw_run_reset_test(test_name, found);
       if (!found) gsw_run_err_test(test_name, found);
+      if (!found) gsw_run_replay_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();

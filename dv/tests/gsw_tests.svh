@@ -1301,6 +1301,8 @@ endtask
 
 `include "gsw_tests_err.svh"
 
+`include "gsw_tests_replay.svh"
+
 `include "gsw_tests_mut.svh"
 
 // ============================================================================

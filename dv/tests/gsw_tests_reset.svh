@@ -513,9 +513,7 @@ localparam logic [15:0] AXI_UPDATEFC_LIMIT = 16'h0018;
 localparam logic [15:0] AXI_COUNTER_CLEAR  = 16'h001C;
 localparam logic [15:0] PORT_TLP_RX        = 16'h0040;
 localparam logic [15:0] PORT_TLP_TX        = 16'h0044;
-localparam logic [15:0] PORT_NAK_RX        = 16'h0050;
 localparam logic [15:0] PORT_NAK_TX        = 16'h0054;
-localparam logic [15:0] PORT_REPLAY        = 16'h0058;
 localparam logic [15:0] PORT_STALL_FIRST   = 16'h0060;
 localparam logic [15:0] PORT_WRITE_WAIT    = 16'h0080;
 
