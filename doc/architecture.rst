@@ -183,10 +183,11 @@ destination, egress VC and class (posted, non-posted, completion). There are
 eight sources and nine destinations (seven other ports and the internal
 function). Each queue has a commit head, an issue pointer that runs ahead of
 it, and a tail. The head retires when its TLP's last beat is handed to the
-transmit DLL without nullification, or when it is discarded. A successor
-register per queue holds the entry after the last issued one. It is loaded from
-the link store, or from an enqueue that lands on that entry in the same or a
-later cycle.
+transmit DLL without nullification, or when it is discarded. Two registers per
+queue hold the entry at the issue pointer (the candidate) and the entry after
+it (the successor). Each is loaded from the link store, or directly from an
+enqueue whose entry lands in its position in the same cycle, so an entry
+enqueued behind an in-flight TLP is never lost (1.6.1).
 
 A non-posted request or a completion records at enqueue the number of posted
 requests enqueued before it from the same source to the same destination and
@@ -210,6 +211,11 @@ entry is then held only until the posted requests outstanding at that moment
 have retired, and those never wait for it, so it is delayed but never held for
 good. A candidate whose barrier is met also takes the present retired count as
 its barrier in every cycle in which it waits, so a met candidate stays met.
+The successor is not refreshed and is judged by the same rule once it becomes
+the candidate. The rule is applied in the eligibility of the egress scheduler
+and of the internal drain, in the refresh of the candidate and in the check at
+issue, each time with *R* and *E* read from the registered counts of the same
+cycle.
 
 1.5.1 Broadcast Fence
 ---------------------
@@ -294,39 +300,179 @@ of that egress rewinds its issue pointer to its head.
 1.6.1 Issue Pipeline
 --------------------
 
-A TLP passes four registered stages from arbitration to issue, listed below,
-so that no path runs from the candidate select to the credit counters or from
-the credit check to the queue manager.
+Every queue keeps the entry at its issue pointer and the entry after it in
+registers, so that an issue reads only registers and never waits for the link
+store. The first is the candidate, which the scheduler sees, and the second is
+the successor. When a queue issues, its successor becomes its candidate, and the
+link store read that refills the successor is made in the next cycle. An
+enqueue whose entry lands in one of the two positions is written into that
+register directly.
 
-======== ====================================================================
-Stage    Work
-======== ====================================================================
-Pick     VC, source and class arbitration on the registered eligibility
-Select   Candidate of the picked queue read from the queue manager
-Check    Partner credits checked against Credits Consumed
-Issue    Issue to the queue manager, record to the read engine and the
-         update of Credits Consumed
-======== ====================================================================
+The registers of one queue in the queue manager are listed below.
+
+=================== ===========================================================
+Register            Contents
+=================== ===========================================================
+``count``           Entries between the commit head and the tail
+``issued``          Entries issued and not retired, 0 to 8
+``tail``            Header index of the last entry
+``cand``            Entry at the issue pointer: header index, class, data
+                    credits, barrier, RO, IDO and order ID
+``cand_state``      EMPTY (no such entry), FETCH (read from the link store in
+                    progress) or FULL
+``succ``            Entry after the candidate, with the same fields
+``succ_state``      EMPTY, FETCH or FULL
+``more``            At least one entry follows the successor, and its link is
+                    written
+=================== ===========================================================
+
+``more`` is registered from the next values of ``count`` and ``issued``, so an
+entry enqueued in cycle *n* counts from *n* + 1. A link written in cycle *n* can
+be read from *n* + 1, so a fetch never reads a link that is not yet written.
+Each engine has one fetch request register and reads the link store of the
+entry before the position it fills. A fetch is granted by the partition's read
+port, shared by the eight egress engines and the internal drain, and its answer
+is written into the queue in the cycle after the grant.
+
+A TLP passes the stages below. Each stage is a register, and every stage but
+the last can drop its TLP.
+
+============= ======= ===============================================================
+Stage         Cycle   Work
+============= ======= ===============================================================
+Eligibility   *n* − 1 Eligibility of every queue registered from its candidate, the
+                      ordering counts and the credits available
+Pick          *n*     VC, source and class arbitration on the registered eligibility
+Select        *n* + 1 Candidate of the picked queue read from the queue manager.
+                      Dropped on a freeze or a change of flush
+Check         *n* + 2 Partner credits checked against Credits Consumed. Dropped on a
+                      freeze, a change of flush, or a VC that is not ready. The
+                      result is the registered valid of the issue stage
+Issue         *n* + 3 Issue to the queue manager, push to the read engine and update
+                      of Credits Consumed. Never dropped
+============= ======= ===============================================================
 
 The check adds the credits of the TLP in the issue stage when it has the same
 VC and type, because that TLP updates the counters only at the end of the
-cycle. A credit return in the check cycle is seen a cycle later, which only
-delays a send. A TLP leaves the pipeline unsent when the read engine freezes
-for a rewind, when the flush state of the port changes, or, in the issue stage,
-when its VC is no longer ready. Nothing is consumed or issued before the issue
-stage, so such a TLP owes no credits and its queue never saw it.
+cycle. A credit return in the check cycle is seen a cycle later. A queue leaves
+the arbitration while it has a TLP in the pick, select, check or issue stage.
+Because the issue stage is never dropped, it reads no signal that is formed in
+the same cycle, and a TLP that reaches it is issued even in the cycle in which
+the read engine decides an underrun.
 
-A queue leaves the arbitration while it has a TLP in one of the stages, because
-its candidate changes only after the issue. The issue pipeline therefore
-issues one TLP a cycle from different queues, and one queue issues at most
-once in seven cycles, including the successor fetch from the link store. At
-0.547 beats a cycle a single queue keeps its egress busy with TLPs of four or
-more beats. Retires and rewinds reach the queue manager one cycle after the
-read engine decides them, in order, and the freeze after a rewind covers that
-cycle. Credit returns reach the credit gate one cycle after the read engine
-decides them, which only delays a send. The internal completer's drain issues
-to the queue manager one cycle after its pick and keeps that queue out of its
-own arbitration until then.
+The effect of an issue in cycle *n* on the queue is given below. The candidate
+is always FULL when the queue issues.
+
+========================== ===================== ===================== ===================================
+Successor in *n*           Candidate from *n*+1  Successor from *n*+1  Link store
+========================== ===================== ===================== ===================================
+FULL, ``more`` set         old successor         FETCH                 Request registered in *n*, read in
+                                                                       *n* + 1, successor FULL from *n* + 3
+FULL, ``more`` clear       old successor         EMPTY, or the entry   None
+                                                 enqueued in *n*
+FETCH                      FETCH                 EMPTY                 The read in progress fills the
+                                                                       candidate. The successor is fetched
+                                                                       once the candidate is FULL
+EMPTY                      EMPTY, or the entry   EMPTY                 None
+                           enqueued in *n*
+========================== ===================== ===================== ===================================
+
+An enqueue into a queue in cycle *n* writes the link of the previous tail
+whenever ``count`` is not zero, including when the previous tail is in flight,
+because a rewind reads it. The new entry is placed as below, taking the
+positions after any issue or rewind of the same cycle.
+
+=================================================== ===============================
+Queue when the entry arrives                        Entry goes to
+=================================================== ===============================
+Empty                                               Candidate, FULL from *n* + 1
+Every entry issued (one or more in flight)          Candidate, FULL from *n* + 1
+Candidate present, nothing after it                 Successor, FULL from *n* + 1
+Candidate and successor present                     Link store only
+=================================================== ===============================
+
+The bypasses make the successor follow the queue in every case. An enqueue
+onto a queue whose only entry is in flight fills the candidate and also links
+the in-flight entry to it. An enqueue in the cycle in which the queue's last
+unissued entry issues fills the new candidate. An enqueue in the cycle in
+which the candidate issues and the successor is the last entry fills the new
+successor. An answer from the link store is written into the slot that waits
+for the entry it names (the one after the entry whose link was read) and is
+dropped when no slot waits for that entry, which is the case after a rewind.
+An answer that arrives after a rewind and names the entry that a slot now
+waits for is taken, because a link never changes while its entry is queued.
+
+Retires and rewinds reach the queue manager one cycle after the read engine
+decides them, in order. Their effect is given below.
+
+========================================== ====================================================
+Event in cycle *n*                         Effect
+========================================== ====================================================
+Retire                                     ``count`` and ``issued`` fall by one. The
+                                           candidate and successor are unchanged. A retire
+                                           and an issue of one queue in one cycle are
+                                           independent
+Rewind, naming the head entry              Candidate FULL with the head from *n* + 1,
+                                           ``issued`` zero. Successor FETCH when ``count``
+                                           is 2 or more, read from the head's link, otherwise
+                                           EMPTY. An enqueue in *n* of the entry after the head
+                                           fills the successor
+Underrun decided by the read engine        Freeze from *n*. The pick, select and check stages
+                                           are emptied. The TLP in the issue stage is issued
+                                           and pushed, and belongs to the walk, which drops it
+                                           and returns its credits
+========================================== ====================================================
+
+The read engine sends one rewind a cycle, one for each queue with a TLP issued
+and not retired, naming the queue's head entry. The freeze holds from the
+decision through the cycle in which the last rewind reaches the queue manager,
+and picks resume in the cycle after, so a rewind never meets an issue and every
+select reads a rewound candidate. The first pick after the freeze may use an eligibility registered before
+the rewind. That is harmless, because a rewound candidate is FULL and its
+barrier is never later than that of the entry it replaces.
+
+The scheduler issues one TLP a cycle from different queues. One queue issues at
+most once in five cycles (issue in *n*, new candidate from *n* + 1, registered
+eligibility in *n* + 2, pick, select and check, issue in *n* + 5). The successor
+fetch lies outside this loop and is FULL by *n* + 3 when its grant is
+immediate, two cycles before the queue can issue again. At 0.547 beats a cycle
+a single queue therefore keeps its egress busy with TLPs of three or more beats
+(a 64-byte write takes 5.5 cycles of link time). Two-beat TLPs from one queue
+fill 73% of the link, and TLPs from several queues fill it completely.
+
+Under permutation writes of 256 bytes every egress is fed by one queue. A TLP
+takes 9 beats, 16.5 cycles of link time, against one issue every five cycles
+that the queue can give. The first beat of an issued TLP leaves about 12 cycles
+after its issue (header and cell reads, realignment and the transmit DLL), and
+the read engine holds four to eight issued TLPs, so the next TLP is ready
+before the current one ends and only underruns cost beats. Each issue takes one
+link store read. The reads of a partition never exceed the rate at which its
+ingress enqueues (at most one TLP a beat, 0.547 a cycle) plus one per rewound
+queue, so one read port serves the eight engines and the drain even when all
+eight ports write and read at once, and a grant delayed by contention only
+delays that queue. The 97% target is thus limited by
+underruns, as before the prefetch.
+
+An enqueue onto an empty queue in cycle *e* gives a FULL candidate in *e* + 1
+and an issue in *e* + 5 at the earliest, as before the prefetch. The zero-load
+latency budget of 1.2 is therefore unchanged, with 45 cycles measured against
+48.
+
+The issue-pipeline model (7.2) checks these rules. It found that the
+successor must be filled by an enqueue in the cycle of an issue as well as
+after it, that the walk must include the TLP issued in the cycle of the
+underrun, and that the posted enqueue count used for the barrier may be one
+cycle old but no older, because the entry itself may have been enqueued in the
+cycle before its first judgement. The choices below were made for it and hold for the RTL.
+
+* The issue stage is final, so the freeze and the flush change act on the
+  select and check stages only, and the walk takes the TLP issued in the cycle
+  of the underrun.
+* A fetch answer is matched by the entry it names, not by the request that
+  asked for it, so a rewind need not cancel a fetch in progress.
+* A queue waits for at most one link store answer at a time. The candidate is
+  filled before the successor, and a retry is made only for a slot that no
+  request or answer covers.
 
 1.6.2 Flush and Empty Ports
 ---------------------------
@@ -339,6 +485,40 @@ its complete list. A good non-posted request goes to the internal completer
 completions are dropped and counted, and TLPs whose ingress failed are
 discarded. TLPs routed to the port later, from any ingress or the internal TLP
 source, are handled the same way until the port is in DL_Active again.
+
+The flush state of each port is one register in the buffer-and-queue slice,
+set from the port's DL state and its containment flag, and every egress unit
+reads that register and nothing else. It changes one cycle after the port state.
+Each TLP in the scheduler carries the flush state of its pick. The select and
+check stages drop a TLP whose state differs from the register, and the issue
+stage, which is never dropped, issues in the state that the check saw in the
+cycle before. The read engine removes a record when its own state is flushed
+or when the register is set. The cases of a flush change against an issue are
+given below.
+
+=================== =================== ==================================================
+Register at check   Register at issue   TLP issued in that cycle
+=================== =================== ==================================================
+Clear               Clear               Credits consumed, sent
+Clear               Set                 Credits consumed, removed by the read engine under
+                                        the flush rule
+Set                 Set                 No credit check or consume, removed
+Set                 Clear               No credit check or consume, removed by its own
+                                        state although the port is in DL_Active
+=================== =================== ==================================================
+
+The lag has the consequences below for containment.
+
+* A TLP issued in the cycle in which the port state changes, or in the cycle
+  after, consumes credits of a link that is no longer used. The port holds its DL inactive from the trigger, so
+  the TLP is never transmitted, and the credit gate is initialized again with
+  the link.
+* A TLP in the scheduler stages is still an entry of its queue, so
+  ``port_empty_o`` cannot be asserted while one is there.
+* Whether a TLP is flushed is decided by the state seen at its check. A TLP
+  routed to the port while it is in DL_Init is flushed if it reaches the issue
+  stage by the cycle in which the register clears, and is otherwise sent on the
+  new link. The ordering rules hold among the TLPs that are sent.
 
 ``port_empty_o[p]`` is asserted when nothing is held for egress port *p*: no
 descriptor between its arrival and its enqueue at any ingress, no entry in any
