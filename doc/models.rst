@@ -9,7 +9,7 @@
 Two Murphi models check the protocols that the data link layer and the egress
 pipeline must keep. ``make model`` runs them with rumur (Debian package) and
 compiles the generated checker with ``-O2 -mcx16``. They run outside CI and
-each finishes in well under a second.
+each checks in a few seconds.
 
 7.1 Ack, Nak and Replay
 =======================
@@ -67,19 +67,26 @@ only records.
 
 ``dv/murphi/issue.m`` models one source, one egress port and one VC with a
 posted and a non-posted queue, one firing per clock cycle. In each cycle the
-ingress may enqueue, the scheduler picks at most one eligible queue, the read
-engine sends, holds or underruns its oldest issued TLP, and the partner may
-free a buffer and return the credit. A pick passes the select, check and issue
-stages of the RTL in the three cycles that follow. The check forwards the
-credits of the TLP in the issue stage, and the issue stage issues, records and
-consumes. An underrun empties all three stages, and a queue is not picked
-while it has a TLP in one of them. The queue
-has a commit head, an issue pointer and a successor register that is loaded
-from the link store (seen one cycle late) or from an enqueue that lands behind
-the last issued entry in the same or a later cycle. The header credit counters
-are two bits wide, so they wrap. An underrun nullifies the oldest TLP, drops
-the later issued ones, returns their credits and rewinds both queues. One run
-enqueues three posted and two non-posted TLPs and allows two underruns.
+ingress may enqueue, the scheduler picks at most one queue that requests, the
+read engine sends, removes, holds or underruns its oldest issued TLP, the
+partner may return a credit, the link store may grant the fetch request, and
+the flush state may change. Every register updates at once from the values at
+the start of the cycle.
+
+The model has the stages and tables of the issue pipeline (1.6.1): the
+registered eligibility, the pick, select, check and final issue stages, the
+candidate and successor registers of each queue with their EMPTY, FETCH and
+FULL states and the entries they hold, one fetch request register, the link
+store answer a cycle after its grant, and the enqueue bypasses into both
+registers. An underrun freezes the scheduler for the cycle of the decision and
+the cycle after, in which the rewinds reach the queues. The walk drops the TLP
+issued in the cycle of the underrun with the older ones. The ordering barrier
+is judged against the posted enqueue count of the cycle before, and the flush
+state is a register whose stage tags and removal follow 1.6.2. A rising flush
+is allowed once a run, and it may clear once the port has drained, after which
+the credit gate starts again. One run enqueues three posted and one non-posted
+TLP and allows one underrun and one flush period. The header credit counters
+are two bits wide, so they wrap, and two TLPs may be in flight.
 
 The model checks the properties below.
 
@@ -87,32 +94,62 @@ The model checks the properties below.
 Property                            Check
 =================================== ==============================================================
 No TLP beyond the Credit Limit      The partner never receives more than its buffers hold
-Ordering                            A non-posted TLP never arrives before the posted TLPs
-                                    enqueued ahead of it
-Exactly-once, in-order delivery     Per class, by index
+Ordering                            A non-posted TLP is never sent before the posted TLPs
+                                    enqueued ahead of it have left
+Exactly-once, in-order delivery     Per class, by entry, sent or removed
+Issue of the selected entry         The entry issued is the one read at the select and the one
+                                    at the issue pointer
+Candidate and successor             Each holds exactly the entry at or after the issue pointer,
+                                    and is EMPTY exactly when there is no such entry
+Link written before it is read      A fetch reads only the link of an entry enqueued in an
+                                    earlier cycle
+Enqueue count never older than      Assertion in the eligibility
+the entry
 Credit balance                      Credits available, held by the partner and in flight add
-                                    up to the advertisement
+                                    up to the advertisement, until the first flush
 Freedom from deadlock               rumur's stuttering check, with runs restarting
 =================================== ==============================================================
 
-The model explores 14,631 states (``make model``). Each of the faults below,
-planted in a copy of the model, is caught, which shows that the properties can
-fail.
+The model explores 32,050 states in about five seconds (``make model``). A
+copy with two non-posted TLPs and two underruns in a run explored 488,147
+states in 94 seconds with no error. It is not run by ``make model``. Each of
+the faults below, planted in a copy of the model, is caught, which shows that
+the properties can fail.
 
-=========================================================== ==========================
-Planted fault                                               Caught as
-=========================================================== ==========================
-Successor register loaded only from the link store          Deadlock
-Non-posted barrier ignored                                  Ordering assertion
-Credit check skipped                                        Credit balance invariant
-Rewind without returning the credits of dropped TLPs        Credit balance invariant
-Issue stage kept through an underrun                        Issue pointer invariant
-=========================================================== ==========================
+=============================================================== ==============================================
+Planted fault                                                   Caught as
+=============================================================== ==============================================
+No enqueue bypass into the successor                            Successor slot invariant
+No enqueue bypass into the candidate                            Candidate slot invariant
+Walk leaves out the TLP issued in the cycle of the underrun     Credit balance invariant
+Fetch at an issue counts the entry enqueued in the same cycle   Enqueue onto a filled successor (assertion)
+Fetch answer taken by the candidate without matching its entry  Candidate and successor invariant
+Fetch answer taken by the successor without matching its entry  Candidate and successor invariant
+Posted enqueue count two cycles old                             Enqueue count older than the entry
+Non-posted barrier ignored                                      Ordering assertion
+=============================================================== ==============================================
+
+With every rewind reaching the queues in one cycle, a freeze in the cycle of
+the decision alone is enough, and the model finds no error when the second
+cycle is taken out. A pick in the rewind cycle selects in the cycle after,
+from the rewound candidate. The read engine sends one rewind a cycle, so its
+freeze must last at least until the cycle before the last rewind. 1.6.1 keeps
+it through the cycle of the last rewind.
+
+Dropping a TLP in the select and check stages on a change of flush is not
+needed for credits, order or delivery. Without it the model finds no error,
+because the read engine removes a record by its own state or by the register.
+The drop is kept so that a TLP picked while the port was flushed and checked
+after the port left that state is sent rather than removed.
 
 The model leaves out data credits, completions, relaxed and ID-based ordering,
-more than one source, and VC and port arbitration. With one queue per credit
-type, two TLPs of one type are never in the check and issue stages together,
-so the forward in the check is not exercised here. It is covered by the
-assertions on the Credits Consumed counters in the RTL. Completions obey the same
-barrier as non-posted requests, and the other sources only add candidates to
-the same arbitration.
+more than one source, VC and port arbitration, contention for the link store
+read port (a grant may be withheld for any number of cycles instead), a
+rewind spread over several cycles, and the 12-bit wrap of the ordering counts,
+which it keeps exact. The barrier refresh of a waiting candidate only matters
+at that wrap and is left out with it. With one queue per credit type, two TLPs
+of one type are never in the check and issue stages together, so the forward
+in the check is not exercised here. It is covered by the assertions on the
+Credits Consumed counters in the RTL. Completions obey the same barrier as
+non-posted requests, and the other sources only add candidates to the same
+arbitration.

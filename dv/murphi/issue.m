@@ -2,59 +2,92 @@
 -- issue.m : egress issue pipeline, one cycle per rule firing
 -- ============================================================================
 
--- One source, one destination and one VC, with a posted and a non-posted
+-- One source, one egress port and one VC, with a posted and a non-posted
 -- queue. Every firing is one clock cycle: the enqueue, the scheduler's pick,
--- the read engine's outcome for its oldest TLP and the partner's credit
--- release are chosen together and all registers update at once. A pick
--- reads its candidate in the next cycle, is checked against the credit
--- counters in the cycle after, and is issued and consumed in the third.
+-- the read engine's outcome for its oldest TLP, the partner's credit release,
+-- the link store grant and a change of the flush state are chosen together,
+-- and all registers update at once from the values at the start of the cycle.
+-- Entries are named by their position in their queue since the start of the
+-- run, so a register holding position k holds the entry enqueued k-th.
 
 const
   NUM_P      : 3;     -- posted TLPs enqueued in one run
-  NUM_NP     : 2;     -- non-posted TLPs enqueued in one run
-  SLOTS      : 4;     -- entries per queue
+  NUM_NP     : 1;     -- non-posted TLPs enqueued in one run
   IN_FLIGHT  : 2;     -- issued TLPs between issue and retirement
   CNT_MOD    : 4;     -- header credit counters modulo this
   PARTNER    : 2;     -- header credits the partner has per class
-  NULLIFIES  : 2;     -- underruns in one run
+  NULLIFIES  : 1;     -- underruns in one run
+  FLUSHES    : 1;     -- flush periods in one run
 
 type
-  class_t  : 0..1;    -- 0 posted, 1 non-posted
-  choice_t : 0..2;    -- 0 none, 1 posted, 2 non-posted
-  count_t  : 0..NUM_P;
-  cnt_t    : 0..CNT_MOD-1;
-  outcome_t : enum { WAIT, SENT, UNDERRUN };
+  class_t   : 0..1;   -- 0 posted, 1 non-posted
+  choice_t  : 0..2;   -- 0 none, 1 posted, 2 non-posted
+  count_t   : 0..NUM_P;
+  cnt_t     : 0..CNT_MOD-1;
+  outcome_t : enum { WAIT, DONE, UNDERRUN };
+  slot_t    : enum { EMPTY, FETCH, FULL };
+
+  stage_t : record
+    valid : boolean;
+    class : class_t;
+    flush : boolean;
+  end;
 
   flight_t : record
     class : class_t;
     index : count_t;
+    flush : boolean;
+  end;
+
+  fetch_t : record
+    valid : boolean;
+    class : class_t;
+    index : count_t;  -- position wanted, read from the link of the one before
   end;
 
 var
-  -- queues, by count of entries since the start of the run
-  enq         : array [class_t] of count_t;   -- tail
-  retired     : array [class_t] of count_t;   -- commit head
-  issue_at    : array [class_t] of count_t;   -- issue pointer
-  issue_valid : array [class_t] of boolean;   -- successor register holds an entry
-  link_seen   : array [class_t] of count_t;   -- link store as read, one cycle late
-  barrier     : array [0..NUM_NP-1] of count_t;
+  -- queues
+  enq        : array [class_t] of count_t;   -- tail
+  retired    : array [class_t] of count_t;   -- commit head
+  issue_at   : array [class_t] of count_t;   -- position of the candidate
+  cand       : array [class_t] of slot_t;    -- candidate register
+  succ       : array [class_t] of slot_t;    -- successor register
+  cand_idx   : array [class_t] of count_t;   -- entry held, while full
+  succ_idx   : array [class_t] of count_t;
+  barrier    : array [0..NUM_NP-1] of count_t;
+  enq_seen   : count_t;                      -- posted enqueue count, a cycle old
+
+  -- link store port
+  fetch      : fetch_t;
+  rsp        : fetch_t;
+
+  -- scheduler: registered eligibility, pick, select and check stages
+  elig       : array [class_t] of boolean;
+  elig_flush : boolean;
+  pick_s     : stage_t;
+  chk_s      : stage_t;
+  iss_s      : stage_t;
+  chk_index  : count_t;                      -- position read at the select
+  iss_index  : count_t;
 
   -- read engine
-  flight      : array [0..IN_FLIGHT-1] of flight_t;
-  flight_len  : 0..IN_FLIGHT;
-
-  -- pick, check and issue stages
-  pick_s      : choice_t;
-  chk_s       : choice_t;
-  iss_s       : choice_t;
+  flight     : array [0..IN_FLIGHT-1] of flight_t;
+  flight_len : 0..IN_FLIGHT;
+  rewind_due : boolean;                      -- rewinds reach the queues next cycle
+  frozen     : boolean;
 
   -- credit gate and partner
-  limit       : array [class_t] of cnt_t;
-  consumed    : array [class_t] of cnt_t;
-  held        : array [class_t] of 0..PARTNER;
-  delivered   : array [class_t] of count_t;
+  limit      : array [class_t] of cnt_t;
+  consumed   : array [class_t] of cnt_t;
+  held       : array [class_t] of 0..PARTNER;
+  left       : array [class_t] of count_t;   -- sent or removed
+
+  -- flush state, registered at its source
+  flushed    : boolean;
+  drained    : boolean;
 
   nullifies_left : 0..NULLIFIES;
+  flushes_left   : 0..FLUSHES;
 
 -- ----------------------------------------------------------------------------
 -- Helpers
@@ -64,18 +97,18 @@ begin
   if c = 0 then return NUM_P; else return NUM_NP; end;
 end;
 
-function in_pipe(c : class_t) : boolean;
+function in_stage(s : stage_t; c : class_t) : boolean;
 begin
-  return pick_s = c + 1 | chk_s = c + 1 | iss_s = c + 1;
+  return s.valid & s.class = c;
 end;
 
 function staged() : 0..3;
 var n : 0..3;
 begin
   n := 0;
-  if pick_s != 0 then n := n + 1; end;
-  if chk_s != 0 then n := n + 1; end;
-  if iss_s != 0 then n := n + 1; end;
+  if pick_s.valid then n := n + 1; end;
+  if chk_s.valid then n := n + 1; end;
+  if iss_s.valid then n := n + 1; end;
   return n;
 end;
 
@@ -84,19 +117,70 @@ var fwd : 0..1;
 begin
   -- the TLP in the issue stage consumes in this cycle, so it is forwarded:
   -- (CL - (CC + 1 + fwd)) mod 2^n <= 2^(n-1)
-  if iss_s = c + 1 then fwd := 1; else fwd := 0; end;
+  if in_stage(iss_s, c) & !iss_s.flush then fwd := 1; else fwd := 0; end;
   return (limit[c] + 2 * CNT_MOD - consumed[c] - 1 - fwd) % CNT_MOD <= CNT_MOD / 2;
+end;
+
+function credit_seen(c : class_t) : boolean;
+begin
+  return (limit[c] + CNT_MOD - consumed[c] - 1) % CNT_MOD <= CNT_MOD / 2;
+end;
+
+-- Barrier judged against the range up to the posted enqueue count
+function barrier_unmet(b : count_t; r : count_t; e : count_t) : boolean;
+begin
+  return r < b & b <= e;
 end;
 
 function eligible(c : class_t) : boolean;
 begin
-  if !issue_valid[c] | in_pipe(c) | flight_len + staged() >= IN_FLIGHT then
+  if cand[c] != FULL | in_stage(pick_s, c) | in_stage(chk_s, c) | in_stage(iss_s, c) then
     return false;
   end;
-  if c = 1 then
-    return barrier[issue_at[1]] <= retired[0];
+  if flushed then
+    return true;
   end;
-  return true;
+  if c = 1 then
+    assert barrier[issue_at[1]] <= enq_seen "enqueue count older than the entry";
+    if barrier_unmet(barrier[issue_at[1]], retired[0], enq_seen) then
+      return false;
+    end;
+  end;
+  return credit_seen(c);
+end;
+
+function requests(c : class_t; outcome : outcome_t) : boolean;
+begin
+  return elig[c] & !frozen & outcome != UNDERRUN & flight_len + staged() < IN_FLIGHT
+         & elig_flush = flushed & !in_stage(pick_s, c);
+end;
+
+function idle_port() : boolean;
+begin
+  return enq[0] = left[0] & enq[1] = left[1] & flight_len = 0 & staged() = 0;
+end;
+
+procedure clear_stage(var s : stage_t);
+begin
+  s.valid := false;
+  undefine s.class;
+  undefine s.flush;
+end;
+
+procedure clear_fetch(var f : fetch_t);
+begin
+  f.valid := false;
+  undefine f.class;
+  undefine f.index;
+end;
+
+procedure empty_stages();
+begin
+  clear_stage(pick_s);
+  clear_stage(chk_s);
+  clear_stage(iss_s);
+  undefine chk_index;
+  undefine iss_index;
 end;
 
 procedure reset_all();
@@ -105,128 +189,235 @@ begin
     enq[c] := 0;
     retired[c] := 0;
     issue_at[c] := 0;
-    issue_valid[c] := false;
-    link_seen[c] := 0;
+    cand[c] := EMPTY;
+    succ[c] := EMPTY;
+    elig[c] := false;
     limit[c] := PARTNER;
     consumed[c] := 0;
     held[c] := 0;
-    delivered[c] := 0;
+    left[c] := 0;
   end;
   undefine barrier;
+  undefine cand_idx;
+  undefine succ_idx;
+  enq_seen := 0;
+  clear_fetch(fetch);
+  clear_fetch(rsp);
+  elig_flush := false;
+  empty_stages();
   undefine flight;
   flight_len := 0;
-  pick_s := 0;
-  chk_s := 0;
-  iss_s := 0;
+  rewind_due := false;
+  frozen := false;
+  flushed := false;
+  drained := false;
   nullifies_left := NULLIFIES;
+  flushes_left := FLUSHES;
 end;
 
 -- ----------------------------------------------------------------------------
 -- One clock cycle
 -- ----------------------------------------------------------------------------
-ruleset new_entry : choice_t; pick : choice_t; outcome : outcome_t; release : choice_t do
+ruleset new_entry : choice_t; pick : choice_t; outcome : outcome_t;
+        release : choice_t; grant : boolean; flush_change : boolean do
 rule "cycle"
   -- inputs that can happen
   (new_entry = 0 | enq[new_entry - 1] < total(new_entry - 1)) &
-  (new_entry = 0 | enq[new_entry - 1] - retired[new_entry - 1] < SLOTS) &
-  (release = 0 | held[release - 1] > 0) &
+  (release = 0 | (held[release - 1] > 0 & !flushed)) &
   (outcome = WAIT | flight_len > 0) &
-  (outcome != UNDERRUN | nullifies_left > 0) &
-  -- the scheduler picks whenever a candidate is eligible
-  (pick = 0 -> !eligible(0) & !eligible(1)) &
-  (pick != 0 -> eligible(pick - 1))
+  (outcome != UNDERRUN | (flight_len > 0 & nullifies_left > 0 & !flushed)) &
+  (outcome != UNDERRUN | !flight[0].flush) &
+  (grant -> fetch.valid) &
+  (flush_change -> (flushed -> drained) & (!flushed -> flushes_left > 0)) &
+  -- the scheduler picks whenever a request is present
+  (pick = 0 -> !requests(0, outcome) & !requests(1, outcome)) &
+  (pick != 0 -> requests(pick - 1, outcome))
 ==>
 var
-  c        : class_t;
-  head     : flight_t;
-  rewind   : boolean;
-  lands    : boolean;
-  next_valid : array [class_t] of boolean;
-  next_at    : array [class_t] of count_t;
-  next_iss   : choice_t;
+  c         : class_t;
+  head      : flight_t;
+  freeze    : boolean;
+  removing  : boolean;
+  issuing   : boolean;
+  at        : array [class_t] of count_t;
+  cand_n    : array [class_t] of slot_t;
+  succ_n    : array [class_t] of slot_t;
+  cidx_n    : array [class_t] of count_t;
+  sidx_n    : array [class_t] of count_t;
+  chk_n     : stage_t;
+  iss_n     : stage_t;
+  fetch_n   : fetch_t;
+  rsp_n     : fetch_t;
+  fetch_free : boolean;
+  want      : count_t;
+  flush_n   : boolean;
+  elig_n    : array [class_t] of boolean;
 begin
-  rewind := false;
-  for k : class_t do
-    next_valid[k] := issue_valid[k];
-    next_at[k]    := issue_at[k];
+  freeze := frozen | outcome = UNDERRUN;
+  for q : class_t do
+    elig_n[q] := eligible(q);
+  end;
+
+  -- Check stage, against the counters before this cycle's consume
+  clear_stage(iss_n);
+  if chk_s.valid & !freeze & chk_s.flush = flushed then
+    if chk_s.flush | credit_ok(chk_s.class) then
+      iss_n := chk_s;
+    end;
+  end;
+
+  issuing := iss_s.valid;
+  for q : class_t do
+    at[q] := issue_at[q];
+    cand_n[q] := cand[q];
+    succ_n[q] := succ[q];
+    if cand[q] = FULL then cidx_n[q] := cand_idx[q]; else undefine cidx_n[q]; end;
+    if succ[q] = FULL then sidx_n[q] := succ_idx[q]; else undefine sidx_n[q]; end;
+  end;
+
+  -- Rewinds of the last cycle's underrun. The freeze emptied the stages.
+  if rewind_due then
+    assert !issuing "issue in the cycle of a rewind";
+    for q : class_t do
+      if issue_at[q] > retired[q] then
+        at[q] := retired[q];
+        cand_n[q] := FULL;
+        cidx_n[q] := retired[q];
+        if enq[q] > retired[q] + 1 then succ_n[q] := FETCH; else succ_n[q] := EMPTY; end;
+      end;
+    end;
+  end;
+
+  -- Issue stage: final, reads only registers
+  fetch_free := !fetch.valid | grant;
+  fetch_n := fetch;
+  if grant then fetch_n.valid := false; end;
+  if issuing then
+    c := iss_s.class;
+    assert cand[c] = FULL & iss_index = issue_at[c] & cand_idx[c] = issue_at[c]
+      "issue of an entry other than the one selected";
+    assert flight_len < IN_FLIGHT "issue beyond the records";
+    flight[flight_len].class := c;
+    flight[flight_len].index := issue_at[c];
+    flight[flight_len].flush := iss_s.flush;
+    flight_len := flight_len + 1;
+    if !iss_s.flush then
+      consumed[c] := (consumed[c] + 1) % CNT_MOD;
+    end;
+    at[c] := issue_at[c] + 1;
+    -- successor moves up, a fetch in progress now fills the candidate
+    cand_n[c] := succ[c];
+    if succ[c] = FULL then cidx_n[c] := succ_idx[c]; else undefine cidx_n[c]; end;
+    if succ[c] = FULL & enq[c] > issue_at[c] + 2 then
+      succ_n[c] := FETCH;
+      if fetch_free then
+        fetch_n.valid := true;
+        fetch_n.class := c;
+        fetch_n.index := issue_at[c] + 2;
+      end;
+    else
+      succ_n[c] := EMPTY;
+    end;
+  end;
+
+  -- Link store answer of the last cycle, taken by the slot that waits for it
+  if rsp.valid then
+    c := rsp.class;
+    if cand_n[c] = FETCH & at[c] = rsp.index then
+      cand_n[c] := FULL;
+      cidx_n[c] := rsp.index;
+    elsif succ_n[c] = FETCH & at[c] + 1 = rsp.index then
+      succ_n[c] := FULL;
+      sidx_n[c] := rsp.index;
+    end;
+  end;
+  for q : class_t do
+    if cand_n[q] = FULL & succ_n[q] = EMPTY & enq[q] > at[q] + 1 then
+      succ_n[q] := FETCH;
+    end;
+  end;
+
+  -- Link store read granted this cycle
+  clear_fetch(rsp_n);
+  if grant then
+    assert fetch.index < enq[fetch.class] "fetch of a link not yet written";
+    rsp_n := fetch;
+  end;
+
+  -- Enqueue: candidate or successor slot when its position is empty
+  if new_entry != 0 then
+    c := new_entry - 1;
+    if c = 1 then
+      barrier[enq[1]] := enq[0];
+    end;
+    if enq[c] = at[c] then
+      assert cand_n[c] = EMPTY "enqueue onto a filled candidate";
+      cand_n[c] := FULL;
+      cidx_n[c] := enq[c];
+    elsif enq[c] = at[c] + 1 then
+      assert succ_n[c] = EMPTY "enqueue onto a filled successor";
+      succ_n[c] := FULL;
+      sidx_n[c] := enq[c];
+    end;
+    enq[c] := enq[c] + 1;
+  end;
+
+  -- Retry of a slot that still waits, when nothing asks for it
+  if !fetch_n.valid then
+    for q : class_t do
+      if !fetch_n.valid & (cand_n[q] = FETCH | succ_n[q] = FETCH) then
+        if cand_n[q] = FETCH then want := at[q]; else want := at[q] + 1; end;
+        if !(rsp_n.valid & rsp_n.class = q & rsp_n.index = want) then
+          fetch_n.valid := true;
+          fetch_n.class := q;
+          fetch_n.index := want;
+        end;
+      end;
+    end;
+  end;
+  if !fetch_n.valid then
+    undefine fetch_n.class;
+    undefine fetch_n.index;
   end;
 
   -- Read engine: oldest issued TLP
-  if outcome = SENT then
+  if outcome = DONE then
     head := flight[0];
-    assert held[head.class] < PARTNER "sent beyond the Credit Limit";
-    assert head.index = delivered[head.class] "lost, duplicated or reordered";
-    if head.class = 1 then
-      assert barrier[head.index] <= delivered[0] "non-posted passed a posted request";
+    removing := head.flush | flushed;
+    if !removing then
+      assert held[head.class] < PARTNER "sent beyond the Credit Limit";
+      if head.class = 1 then
+        assert barrier[head.index] <= left[0] "non-posted passed a posted request";
+      end;
+      held[head.class] := held[head.class] + 1;
     end;
-    held[head.class]      := held[head.class] + 1;
-    delivered[head.class] := delivered[head.class] + 1;
-    retired[head.class]   := retired[head.class] + 1;
+    assert head.index = left[head.class] "lost, duplicated or reordered";
+    left[head.class]    := left[head.class] + 1;
+    retired[head.class] := retired[head.class] + 1;
     for i : 0..IN_FLIGHT-2 do
       flight[i] := flight[i + 1];
     end;
     undefine flight[IN_FLIGHT - 1];
     flight_len := flight_len - 1;
   elsif outcome = UNDERRUN then
-    -- nullify, drop the later issued TLPs, return all their credits, rewind
+    -- nullify, drop the later issued TLPs with the one pushed now, return credits
     for i : 0..IN_FLIGHT-1 do
       if i < flight_len then
-        consumed[flight[i].class] := (consumed[flight[i].class] + CNT_MOD - 1) % CNT_MOD;
+        if !flight[i].flush then
+          consumed[flight[i].class] := (consumed[flight[i].class] + CNT_MOD - 1) % CNT_MOD;
+        end;
       end;
     end;
     undefine flight;
     flight_len := 0;
     nullifies_left := nullifies_left - 1;
-    rewind := true;
   end;
 
-  -- Credit check of the candidate picked two cycles ago, before this
-  -- cycle's consume reaches the counters
-  next_iss := 0;
-  if chk_s != 0 & !rewind then
-    if credit_ok(chk_s - 1) then
-      next_iss := chk_s;
-    end;
-  end;
-
-  -- Issue stage: push, consume and queue update. An underrun in this cycle
-  -- drops it together with the earlier stages.
-  if iss_s != 0 & !rewind then
-    c := iss_s - 1;
-    flight[flight_len].class := c;
-    flight[flight_len].index := issue_at[c];
-    flight_len := flight_len + 1;
-    consumed[c] := (consumed[c] + 1) % CNT_MOD;
-    next_at[c] := issue_at[c] + 1;
-    -- successor from the link store read, or from an enqueue behind it now
-    lands := new_entry = iss_s & enq[c] = issue_at[c] + 1;
-    next_valid[c] := link_seen[c] > issue_at[c] + 1 | lands;
-  end;
-
-  -- Successor register waiting for an enqueue on the last issued entry
-  for k : class_t do
-    if !rewind & !(iss_s != 0 & iss_s - 1 = k) & !issue_valid[k] then
-      if new_entry = k + 1 & enq[k] = issue_at[k] then
-        next_valid[k] := true;
-      end;
-    end;
-  end;
-
-  -- Rewind every queue to its commit head
-  if rewind then
-    for k : class_t do
-      next_at[k] := retired[k];
-      next_valid[k] := enq[k] > retired[k] | (new_entry = k + 1);
-    end;
-  end;
-
-  -- Enqueue
-  if new_entry != 0 then
-    c := new_entry - 1;
-    if c = 1 then
-      barrier[enq[1]] := enq[0];
-    end;
-    enq[c] := enq[c] + 1;
+  -- Select stage
+  clear_stage(chk_n);
+  if pick_s.valid & !freeze & pick_s.flush = flushed then
+    assert cand[pick_s.class] = FULL "picked queue has no candidate";
+    chk_n := pick_s;
   end;
 
   -- Partner frees a buffer and returns the credit by UpdateFC
@@ -235,29 +426,66 @@ begin
     limit[release - 1] := (limit[release - 1] + 1) % CNT_MOD;
   end;
 
-  -- Stages move on; an underrun empties them
-  if rewind then
-    pick_s := 0;
-    chk_s := 0;
-    iss_s := 0;
-  else
-    iss_s := next_iss;
-    chk_s := pick_s;
-    pick_s := pick;
+  -- Flush state. A new link starts with fresh credits.
+  flush_n := flushed;
+  if flush_change then
+    flush_n := !flushed;
+    if flushed then
+      for q : class_t do
+        limit[q] := PARTNER;
+        consumed[q] := 0;
+        held[q] := 0;
+      end;
+      drained := false;
+    else
+      flushes_left := flushes_left - 1;
+    end;
   end;
 
-  for k : class_t do
-    link_seen[k] := enq[k];
-    issue_at[k] := next_at[k];
-    issue_valid[k] := next_valid[k] & next_at[k] < total(k);
+  -- Registers
+  for q : class_t do
+    elig[q] := elig_n[q];
   end;
+  elig_flush := flushed;
+  enq_seen := enq[0];
+  if outcome = UNDERRUN then
+    rewind_due := true;
+    empty_stages();
+  else
+    rewind_due := false;
+    iss_s := iss_n;
+    if iss_n.valid then iss_index := chk_index; else undefine iss_index; end;
+    chk_s := chk_n;
+    if chk_n.valid then chk_index := issue_at[chk_n.class]; else undefine chk_index; end;
+    if pick != 0 then
+      pick_s.valid := true;
+      pick_s.class := pick - 1;
+      pick_s.flush := flushed;
+    else
+      clear_stage(pick_s);
+    end;
+  end;
+  frozen := outcome = UNDERRUN;
+  for q : class_t do
+    issue_at[q] := at[q];
+    cand[q] := cand_n[q];
+    succ[q] := succ_n[q];
+    if cand_n[q] = FULL then cand_idx[q] := cidx_n[q]; else undefine cand_idx[q]; end;
+    if succ_n[q] = FULL then succ_idx[q] := sidx_n[q]; else undefine succ_idx[q]; end;
+  end;
+  fetch := fetch_n;
+  rsp := rsp_n;
+  if flush_n & !flush_change & idle_port() then
+    drained := true;
+  end;
+  flushed := flush_n;
 end;
 end;
 
 -- A finished run starts again, so a state from which no cycle moves is a
 -- real deadlock
 rule "finished"
-  delivered[0] = NUM_P & delivered[1] = NUM_NP & held[0] = 0 & held[1] = 0
+  left[0] = NUM_P & left[1] = NUM_NP & held[0] = 0 & held[1] = 0 & !flushed
 ==>
 begin
   reset_all();
@@ -269,14 +497,28 @@ begin
 end;
 
 invariant "issue pointer between head and tail"
-  forall k : class_t do retired[k] <= issue_at[k] & issue_at[k] <= enq[k] end;
+  forall q : class_t do retired[q] <= issue_at[q] & issue_at[q] <= enq[q] end;
 
-invariant "an entry is issued only once it is enqueued"
-  forall k : class_t do issue_valid[k] -> issue_at[k] < enq[k] end;
+invariant "candidate slot matches the queue"
+  forall q : class_t do (cand[q] = EMPTY) = (issue_at[q] = enq[q]) end;
+
+invariant "candidate and successor hold the entries at and after the issue pointer"
+  forall q : class_t do
+    (cand[q] = FULL -> cand_idx[q] = issue_at[q]) &
+    (succ[q] = FULL -> succ_idx[q] = issue_at[q] + 1)
+  end;
+
+invariant "successor slot matches the queue"
+  forall q : class_t do
+    (issue_at[q] + 1 >= enq[q] -> succ[q] = EMPTY) &
+    (succ[q] = EMPTY & issue_at[q] + 1 < enq[q] -> cand[q] = FETCH) &
+    (succ[q] = FETCH -> cand[q] != FETCH)
+  end;
 
 invariant "credits consumed match TLPs not yet returned"
-  forall k : class_t do
-    (limit[k] + CNT_MOD - consumed[k]) % CNT_MOD + held[k] +
-      (flight_len > 0 & flight[0].class = k ? 1 : 0) +
-      (flight_len > 1 & flight[1].class = k ? 1 : 0) = PARTNER
+  flushed | flushes_left < FLUSHES |
+  forall q : class_t do
+    (limit[q] + CNT_MOD - consumed[q]) % CNT_MOD + held[q] +
+      (flight_len > 0 & flight[0].class = q & !flight[0].flush ? 1 : 0) +
+      (flight_len > 1 & flight[1].class = q & !flight[1].flush ? 1 : 0) = PARTNER
   end;

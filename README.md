@@ -118,7 +118,7 @@ that produced it; the targets are the statement of work's.
 | Worst setup slack at 450 MHz, slow corner, before layout: port slice | +128.9 ps | at least 0 | `make synth` |
 | Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -296 ps on 292 endpoints | at least 0 | `make synth` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
-| Issue pipeline model | 14,631 states, no error | no error | `make model` |
+| Issue pipeline model | 32,050 states, no error | no error | `make model` |
 | Planted faults | 30 drawn: 26 killed, 1 proved equivalent, 2 waived, 1 survivor | every one killed, proved or waived (two waivers at most) | `make mutants` |
 | Formal proofs of the FIFO, arbiters, credit gate, free list and ordering counts | 8 of 8 proved, all full (none bounded) | every proof complete | `make formal` |
 | Layout of the port and buffer-and-queue slices, unit by unit, at both corners | 14 of 18 units routed with no violation, setup and hold met and proved equal to their RTL; 4 units past 40,000 cells not laid out | every unit | `make pnr-<unit>` |
