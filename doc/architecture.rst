@@ -322,6 +322,8 @@ Register            Contents
                     progress) or FULL
 ``succ``            Entry after the candidate, with the same fields
 ``succ_state``      EMPTY, FETCH or FULL
+``last``            Header index of the last issued entry, whose link a
+                    candidate in FETCH reads
 ``more``            At least one entry follows the successor, and its link is
                     written
 =================== ===========================================================
@@ -356,26 +358,27 @@ The check adds the credits of the TLP in the issue stage when it has the same
 VC and type, because that TLP updates the counters only at the end of the
 cycle. A credit return in the check cycle is seen a cycle later. A queue leaves
 the arbitration while it has a TLP in the pick, select, check or issue stage.
-Because the issue stage is never dropped, it reads no signal that is formed in
-the same cycle, and a TLP that reaches it is issued even in the cycle in which
-the read engine decides an underrun.
+Because the issue stage is never dropped, its valid is a register with no
+logic after it, and a TLP that reaches it is issued even in the cycle in which
+the read engine decides an underrun or its VC leaves the ready state. Such a
+TLP is removed by the walk or under the flush rule.
 
 The effect of an issue in cycle *n* on the queue is given below. The candidate
 is always FULL when the queue issues.
 
-========================== ===================== ===================== ===================================
-Successor in *n*           Candidate from *n*+1  Successor from *n*+1  Link store
-========================== ===================== ===================== ===================================
-FULL, ``more`` set         old successor         FETCH                 Request registered in *n*, read in
-                                                                       *n* + 1, successor FULL from *n* + 3
-FULL, ``more`` clear       old successor         EMPTY, or the entry   None
-                                                 enqueued in *n*
-FETCH                      FETCH                 EMPTY                 The read in progress fills the
-                                                                       candidate. The successor is fetched
-                                                                       once the candidate is FULL
-EMPTY                      EMPTY, or the entry   EMPTY                 None
+========================== ======================= ======================= ===================================
+Successor in *n*           Candidate from *n* + 1  Successor from *n* + 1  Link store
+========================== ======================= ======================= ===================================
+FULL, ``more`` set         old successor           FETCH                   Request registered in *n*, read in
+                                                                           *n* + 1, successor FULL from *n* + 3
+FULL, ``more`` clear       old successor           EMPTY, or the entry     None
+                                                   enqueued in *n*
+FETCH                      FETCH                   EMPTY                   The read in progress fills the
+                                                                           candidate. The successor is fetched
+                                                                           once the candidate is FULL
+EMPTY                      EMPTY, or the entry     EMPTY                   None
                            enqueued in *n*
-========================== ===================== ===================== ===================================
+========================== ======================= ======================= ===================================
 
 An enqueue into a queue in cycle *n* writes the link of the previous tail
 whenever ``count`` is not zero, including when the previous tail is in flight,
@@ -387,7 +390,7 @@ Queue when the entry arrives                        Entry goes to
 =================================================== ===============================
 Empty                                               Candidate, FULL from *n* + 1
 Every entry issued (one or more in flight)          Candidate, FULL from *n* + 1
-Candidate present, nothing after it                 Successor, FULL from *n* + 1
+Candidate FULL or FETCH, nothing after it           Successor, FULL from *n* + 1
 Candidate and successor present                     Link store only
 =================================================== ===============================
 
@@ -453,6 +456,21 @@ eight ports write and read at once, and a grant delayed by contention only
 delays that queue. The 97% target is thus limited by
 underruns, as before the prefetch.
 
+The cycles of two issues from one queue that holds entries A, B, C and D,
+all enqueued earlier, are given below for an immediate grant.
+
+======== ============================================= ============ ============
+Cycle    Event                                         Candidate    Successor
+======== ============================================= ============ ============
+*n*      A issued, fetch request for C registered      A            B
+*n* + 1  Link of B read. Eligibility of B registered   B            FETCH
+*n* + 2  Answer C written. B picked                    B            FETCH
+*n* + 3  B selected                                    B            C
+*n* + 4  B checked                                     B            C
+*n* + 5  B issued, fetch request for D registered      B            C
+*n* + 6                                                C            FETCH
+======== ============================================= ============ ============
+
 An enqueue onto an empty queue in cycle *e* gives a FULL candidate in *e* + 1
 and an issue in *e* + 5 at the earliest, as before the prefetch. The zero-load
 latency budget of 1.2 is therefore unchanged, with 45 cycles measured against
@@ -489,7 +507,9 @@ source, are handled the same way until the port is in DL_Active again.
 The flush state of each port is one register in the buffer-and-queue slice,
 set from the port's DL state and its containment flag, and every egress unit
 reads that register and nothing else. It changes one cycle after the port state.
-Each TLP in the scheduler carries the flush state of its pick. The select and
+Each TLP in the scheduler carries the flush state of its pick, and no pick is
+made while the registered eligibility was formed under the other state. The
+select and
 check stages drop a TLP whose state differs from the register, and the issue
 stage, which is never dropped, issues in the state that the check saw in the
 cycle before. The read engine removes a record when its own state is flushed
