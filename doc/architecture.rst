@@ -232,11 +232,26 @@ header and hands them to the internal function, and each copy carries its
 port's count as its barrier. The store cannot overflow, because a broadcast
 holds its header entry until the drain has read it.
 
+Each copy also counts as a posted request of port 0 to its port on VC0. The
+enqueue count of port 0 towards every downstream port on VC0 is raised when the
+broadcast is enqueued, after the counts for the store are taken, and the
+retired count is raised when the broadcast settles for the port. A
+non-posted request or a completion from port 0 to port *p* on VC0 that is
+enqueued after the broadcast therefore waits for its copy through its ordering
+barrier. A settle is counted only once the retired count has reached the
+copy's barrier, so that a copy that was discarded or skipped is never counted
+ahead of the posted requests queued before the broadcast. With the 256
+entries of a partition and the eight entries of the settle table, the enqueue
+count is at most 264 ahead of the retired count.
+
 A posted request from port 0 records at enqueue, in the barrier field that a
 posted request does not otherwise use, the number of copied broadcasts that
 port 0 enqueued before it. Each port counts the broadcasts settled for it. The
 candidate of port 0's VC0 posted queue to port *p* is shown to the scheduler
-only while that count has reached its tag.
+only while its tag is met, judged as a barrier (1.5) with the settled count in
+place of the retired count and the number of copied broadcasts enqueued in
+place of the enqueue count. The compare therefore holds across the wrap of the
+12-bit counts.
 
 A broadcast that leaves the drain, handed on or discarded, takes one of eight
 entries of a settle table. The entry is settled for port *p* when the
@@ -261,7 +276,8 @@ Copies queued by the internal function  Entry marked in *n*. A port without a co
 Copy retires in the read engine         Entry settled for the port in *n* + 1, count raised in
                                         *n* + 2, candidate shown from *n* + 3
 Port leaves DL_Active                   Seen at the same edge as in the internal TLP source, which
-                                        discards the queued copies then
+                                        discards the queued copies then, except a copy that the
+                                        scheduler holds in a stage
 ======================================= ==========================================================
 
 The fence result is registered beside the candidate and computed from the
@@ -274,6 +290,13 @@ issues the copy again cannot let a later write pass it. The copy waits only for
 the writes before it, and the writes that the fence holds wait only for the
 copy, so the two never wait on each other for credits. A port that leaves
 DL_Active flushes both.
+
+The internal TLP source never discards an entry, copy or completion, that the
+scheduler holds in its pick, select, check or issue stage. Such an entry is
+issued or dropped by the scheduler, and when its port has left DL_Active it is
+removed under the flush rule of 1.6.2 and counted once, in INT_BCAST_DROP for
+a copy and in INT_CPL_DROP for a completion. An entry is therefore never both
+issued and discarded, and its queue is popped once.
 
 Assertions check that a fenced candidate is issued only while its fence is
 open, that an open fence stays open, that the control slice queues copies only
@@ -358,6 +381,9 @@ The check adds the credits of the TLP in the issue stage when it has the same
 VC and type, because that TLP updates the counters only at the end of the
 cycle. A credit return in the check cycle is seen a cycle later. A queue leaves
 the arbitration while it has a TLP in the pick, select, check or issue stage.
+A pick is made only while the records of the read engine in use, plus the TLPs
+in the pick, select, check and issue stages, are fewer than eight, so the final
+issue stage always finds a free record.
 Because the issue stage is never dropped, its valid is a register with no
 logic after it, and a TLP that reaches it is issued even in the cycle in which
 the read engine decides an underrun or its VC leaves the ready state. Such a
@@ -376,6 +402,8 @@ FULL, ``more`` clear       old successor           EMPTY, or the entry     None
 FETCH                      FETCH                   EMPTY                   The read in progress fills the
                                                                            candidate. The successor is fetched
                                                                            once the candidate is FULL
+FETCH, answer in *n*       FULL with the answer    EMPTY                   The successor is fetched from
+                                                                           *n* + 1
 EMPTY                      EMPTY, or the entry     EMPTY                   None
                            enqueued in *n*
 ========================== ======================= ======================= ===================================
@@ -402,6 +430,10 @@ which the candidate issues and the successor is the last entry fills the new
 successor. An answer from the link store is written into the slot that waits
 for the entry it names (the one after the entry whose link was read) and is
 dropped when no slot waits for that entry, which is the case after a rewind.
+The answer is matched against the slots as the issue, rewind and enqueue of
+the same cycle leave them. An answer for the successor in the cycle in which
+the queue issues therefore fills the new candidate, and an answer in the
+cycle of a rewind is dropped unless it names the entry after the head.
 An answer that arrives after a rewind and names the entry that a slot now
 waits for is taken, because a link never changes while its entry is queued.
 
@@ -416,10 +448,11 @@ Retire                                     ``count`` and ``issued`` fall by one.
                                            and an issue of one queue in one cycle are
                                            independent
 Rewind, naming the head entry              Candidate FULL with the head from *n* + 1,
-                                           ``issued`` zero. Successor FETCH when ``count``
-                                           is 2 or more, read from the head's link, otherwise
-                                           EMPTY. An enqueue in *n* of the entry after the head
-                                           fills the successor
+                                           ``issued`` zero whatever a retire of *n* does.
+                                           Successor FETCH when ``count`` after the
+                                           retires of *n* is 2 or more, read from the head's
+                                           link, otherwise EMPTY. An enqueue in *n* of the
+                                           entry after the head fills the successor
 Underrun decided by the read engine        Freeze from *n*. The pick, select and check stages
                                            are emptied. The TLP in the issue stage is issued
                                            and pushed, and belongs to the walk, which drops it
@@ -427,7 +460,14 @@ Underrun decided by the read engine        Freeze from *n*. The pick, select and
 ========================================== ====================================================
 
 The read engine sends one rewind a cycle, one for each queue with a TLP issued
-and not retired, naming the queue's head entry. The freeze holds from the
+and not retired, naming the queue's head entry. The rewind carries the head's
+fields (class, data credits, barrier, RO, IDO and order ID) from the record
+that the read engine keeps for it, as they were at its issue, because the
+link store entry that held them may already have been reused. A retire and a
+rewind of one queue can meet in one cycle, since the engine decides the
+retire of one TLP and the underrun of the next together. The rewind then
+takes the count after the retire, so a successor is never fetched from the
+link of the tail. The freeze holds from the
 decision through the cycle in which the last rewind reaches the queue manager,
 and picks resume in the cycle after, so a rewind never meets an issue and every
 select reads a rewound candidate. The first pick after the freeze may use an eligibility registered before
@@ -449,12 +489,18 @@ that the queue can give. The first beat of an issued TLP leaves about 12 cycles
 after its issue (header and cell reads, realignment and the transmit DLL), and
 the read engine holds four to eight issued TLPs, so the next TLP is ready
 before the current one ends and only underruns cost beats. Each issue takes one
-link store read. The reads of a partition never exceed the rate at which its
-ingress enqueues (at most one TLP a beat, 0.547 a cycle) plus one per rewound
-queue, so one read port serves the eight engines and the drain even when all
-eight ports write and read at once, and a grant delayed by contention only
-delays that queue. The 97% target is thus limited by
-underruns, as before the prefetch.
+link store read. In steady traffic the reads of a partition follow the rate at
+which its ingress enqueues (at most one TLP a beat, 0.547 a cycle), so one read
+port serves the eight engines and the drain when all eight ports write and
+read at once, and the 97% target is limited by underruns, as before the
+prefetch. A backlog can exceed this while it drains. When seven egress ports
+each issue from their own queue of one partition once in five cycles, the
+partition's read port needs 1.4 reads a cycle, so each of these queues issues
+about once in seven cycles and 64-byte writes then keep each link about 79%
+busy until the backlog is gone. The read port arbiter is round robin, so every
+answer returns within nine cycles, well before the entry it names can retire
+and be reused. Each engine has one fetch request register, so a grant delayed
+by contention also delays the fetches of the engine's other queues.
 
 The cycles of two issues from one queue that holds entries A, B, C and D,
 all enqueued earlier, are given below for an immediate grant.
@@ -539,6 +585,9 @@ The lag has the consequences below for containment.
   routed to the port while it is in DL_Init is flushed if it reaches the issue
   stage by the cycle in which the register clears, and is otherwise sent on the
   new link. The ordering rules hold among the TLPs that are sent.
+* A copy or a completion of the internal TLP source in a stage when its port
+  leaves DL_Active is left to the scheduler and this table, and the internal
+  TLP source does not discard it (1.5.1). It is counted once.
 
 ``port_empty_o[p]`` is asserted when nothing is held for egress port *p*: no
 descriptor between its arrival and its enqueue at any ingress, no entry in any

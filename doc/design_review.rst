@@ -10,7 +10,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. A second review of the plan added the
 cases S1 to S4, and a review of the pipelining of the core slice for 450 MHz
-added P1 and P2. Each finding below gives the failing case, its severity, the
+added P1 and P2. A review of the ordering barrier judged against the posted
+enqueue count and of the prefetched issue pipeline added Q1 to Q10. Each finding below gives the failing case, its severity, the
 fix now in the design and the test or run that covers it. Test names are those of
 ``dv/tests/tests.list`` and of the unit testbenches, and their results are in
 the README and the known issues.
@@ -120,4 +121,58 @@ the README and the known issues.
 |      | 64-byte writes per egress (three beats)      |           | a cycle per egress from different queues.    |                                    |
 |      | fills only 78% of the link, and two-beat     |           | The 97% target uses 256-byte writes.         |                                    |
 |      | TLPs 52%.                                    |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| Q1   | A broadcast from port 0 was not counted in   | medium    | Each copy counts as a posted request of port | bcast_barrier; bcast_fence; no     |
+|      | port 0's posted counts towards its ports, so |           | 0 to its port on VC0, raised at the          | test yet holds the drain busy      |
+|      | a read or completion from port 0 to port p   |           | broadcast's enqueue and retired when it      | behind a read                      |
+|      | on VC0 enqueued after it was met at once and |           | settles for the port, once the writes before |                                    |
+|      | reached the drive before the copy.           |           | it have retired.                             |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| Q2   | The 12-bit fence tag of port 0's posted      | low       | The tag is judged by the barrier range rule  | bcast_fence; no test presets the   |
+|      | requests was compared as unsigned, so after  |           | against the settled count and the number of  | counts near the wrap               |
+|      | 4,096 broadcasts a write tagged 0 was shown  |           | copied broadcasts enqueued.                  |                                    |
+|      | while the copy before it was still queued.   |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| Q3   | A link store answer in the cycle of an issue | medium    | The answer is matched against the slots as   | not built (issue-prefetch)         |
+|      | or a rewind of its queue had no stated slot, |           | the issue, rewind and enqueue of the same    |                                    |
+|      | so B could be loaded twice and issued twice, |           | cycle leave them, and the issue table has a  |                                    |
+|      | or a rewound head could be replaced by a     |           | row for it.                                  |                                    |
+|      | later entry.                                 |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| Q4   | A retire and a rewind of one queue in one    | medium    | The rewind uses the count after the retires  | not built (issue-prefetch)         |
+|      | cycle used the count before the retire and   |           | of the same cycle, and issued becomes zero.  |                                    |
+|      | fetched the successor from the tail's        |           |                                              |                                    |
+|      | unwritten link.                              |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| Q5   | With a final issue stage, three picks each   | medium    | A pick is made only while the records in use | assertion no_issue_when_full;      |
+|      | seeing one free record could issue ten TLPs  |           | plus the TLPs in the four stages are fewer   | throughput; hdr_partition          |
+|      | into the eight records of the read engine.   |           | than eight.                                  |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| Q6   | A rewound head took its scheduling fields    | low       | The read engine's record keeps the fields as | lcrc_cut_through; random_mix_err   |
+|      | from the link store entry of its             |           | issued and the rewind returns them with the  |                                    |
+|      | predecessor, which may have been reused, so  |           | head index.                                  |                                    |
+|      | its barrier and credits could be another     |           |                                              |                                    |
+|      | TLP's.                                       |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| Q7   | A backlog of 64-byte writes in one partition | low       | The text states the drain rate, the round-   | known issue issue-fetch-rate       |
+|      | to seven ports needs 1.4 link store reads a  |           | robin read port and the nine-cycle bound on  |                                    |
+|      | cycle, so each link is about 79% busy until  |           | answers. No target covers the case.          |                                    |
+|      | it drains, against the stated partition read |           |                                              |                                    |
+|      | rate.                                        |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| Q8   | The outcome of a TLP routed to a port in the | low       | The interface allows sending or flushing     | upstream_linkdown; relink_queued;  |
+|      | cycle it enters or leaves DL_Active was not  |           | such a TLP, counted once, with order kept    | link_disable_traffic               |
+|      | stated at the interface, so a reference      |           | among those sent.                            |                                    |
+|      | model could not predict it.                  |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| Q9   | The empty-port gate of a containment release | low       | None yet. An epoch count per port would gate | known issue empty-port-stream      |
+|      | or a returning link waited for every TLP     |           | on the entries routed before the release or  |                                    |
+|      | routed to the port, so a continuous write    |           | link-down.                                   |                                    |
+|      | stream to it held the port for good.         |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| Q10  | With a final issue stage, a copy issued in   | medium    | The internal TLP source does not discard an  | not built (issue-prefetch). The    |
+|      | the cycle in which the internal TLP source   |           | entry held in a scheduler stage, which the   | present issue stage drops on a     |
+|      | saw its port leave DL_Active was also        |           | flush rule removes and counts once.          | change of flush                    |
+|      | discarded, so it was counted twice and its   |           |                                              |                                    |
+|      | queue could be popped twice.                 |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+

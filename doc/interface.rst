@@ -464,6 +464,16 @@ Switch-generated completion      INT_CPL_DROP
 whose port is not in DL_Active
 ================================ ==============================================
 
+A TLP that is held in the buffer slice for a port when the port enters or
+leaves DL_Active, or that is routed to the port in that cycle, may be sent or
+flushed. A flushed posted request or completion is dropped and counted as in
+the table, a flushed non-posted request is completed by the internal completer
+(3.11.3), and a flushed broadcast copy or switch-generated completion is
+counted once as in the table. Every such TLP has exactly one of the two
+outcomes, and the ordering rules of 3.6.4 hold among those that are sent. A
+TLP routed to the port after it has been in DL_Active for two cycles is sent,
+and one routed after it has been out of DL_Active for two cycles is flushed.
+
 A TLP may be sent while it is still being received (cut-through). If its
 received copy then fails, the copy sent on is nullified and not sent again. A
 TLP that was nullified at the egress for any other reason is sent again.
@@ -1124,8 +1134,11 @@ A copy carries the header of the message unchanged, with its digest if it has
 one, and is sent on VC0. It is sent only after every posted request that port
 0 queued for the same port on VC0 before the message, so it never passes them
 (3.6.4), and a posted request that port 0 queues for that port on VC0 after the
-message is sent only after the copy, or after the copy is discarded. Copies and completions for one port leave in the order in which they
-were queued.
+message is sent only after the copy, or after the copy is discarded. A
+non-posted request or a completion that port 0 queues for that port on VC0
+after the message likewise never passes the copy, because a copy counts as a
+posted request of port 0 (3.6.4). Copies and completions for one port leave in
+the order in which they were queued.
 
 A downstream port that is not in DL_Active when the copies are queued gets no
 copy and counts one in INT_BCAST_DROP. A copy that is still queued when its
