@@ -128,6 +128,7 @@ module gsw_core
 
   // Counts seen by each engine, indexed by source and VC
   order_cnt_t [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0]       engine_ret_cnt;
+  order_cnt_t [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0]       engine_enq_cnt;
   logic       [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0]       engine_id_uniform;
   logic       [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0][15:0] engine_id_value;
 
@@ -136,6 +137,7 @@ module gsw_core
       for (int src = 0; src < NUM_PORTS; src++) begin
         for (int vc = 0; vc < NUM_VCS; vc++) begin
           engine_ret_cnt[engine][src][vc]    = ret_cnt[src][engine][vc];
+          engine_enq_cnt[engine][src][vc]    = enq_cnt[src][engine][vc];
           engine_id_uniform[engine][src][vc] = id_uniform[src][engine][vc];
           engine_id_value[engine][src][vc]   = id_value[src][engine][vc];
         end
@@ -182,6 +184,7 @@ module gsw_core
       .rst_ni        (rst_ni),
       .cand_i        (cand[port]),
       .ret_cnt_i     (engine_ret_cnt[port]),
+      .enq_cnt_i     (engine_enq_cnt[port]),
       .id_uniform_i  (engine_id_uniform[port]),
       .id_value_i    (engine_id_value[port]),
       .issue_o       (issue[port]),
@@ -325,6 +328,7 @@ module gsw_core
     .rst_ni         (rst_ni),
     .cand_i         (cand[DRAIN]),
     .ret_cnt_i      (engine_ret_cnt[DRAIN]),
+    .enq_cnt_i      (engine_enq_cnt[DRAIN]),
     .id_uniform_i   (engine_id_uniform[DRAIN]),
     .id_value_i     (engine_id_value[DRAIN]),
     .up_posted_cnt_i(up_posted_cnt),

@@ -35,6 +35,21 @@ package gsw_egr_pkg;
 
   localparam int unsigned QM_ENTRY_W = $bits(qm_entry_t);
 
+  // Ordering of a queue candidate against the posted counts of its source
+  // and VC. Relaxed completions and ID-ordered entries behind posted
+  // requests of other IDs only are lifted.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The index and credits of the entry are not judged
+  function automatic logic order_met(input qm_entry_t entry, input tlp_class_e cls,
+                                     input order_cnt_t retired, input order_cnt_t enqueued,
+                                     input logic id_uniform, input logic [15:0] id_value);
+    return (cls == CLASS_P)
+        || ((cls == CLASS_CPL) && entry.relaxed)
+        || !barrier_unmet(entry.barrier, retired, enqueued)
+        || (entry.id_ordered && id_uniform && (id_value != entry.order_id));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   typedef struct packed {
     logic      valid;
     qm_entry_t entry;

@@ -18,6 +18,7 @@ module gsw_egr_sched
   // Queue candidates and ordering counts towards this port
   input  qm_cand_array_t                              cand_i,
   input  order_cnt_t [NUM_PORTS-1:0][NUM_VCS-1:0]     ret_cnt_i,
+  input  order_cnt_t [NUM_PORTS-1:0][NUM_VCS-1:0]     enq_cnt_i,
   input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]     id_uniform_i,
   input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][15:0] id_value_i,
   output qm_sel_t                                     issue_o,
@@ -96,11 +97,13 @@ module gsw_egr_sched
   qm_entry_t int_entry;
   logic      int_present;
   logic      int_barrier_ok;
-  order_cnt_t int_gap;
 
-  assign int_present = int_tx_i.valid && !int_issued_q;
-  assign int_gap     = ret_cnt_i[UPSTREAM_PORT][int_tx_i.desc.egr_vc] - int_tx_i.barrier;
-  assign int_barrier_ok = !int_tx_i.barrier_valid || !int_gap[ORDER_CNT_W-1];
+  // A broadcast copy waits for port 0's posted requests queued before it
+  assign int_present    = int_tx_i.valid && !int_issued_q;
+  assign int_barrier_ok = !int_tx_i.barrier_valid
+                       || !barrier_unmet(int_tx_i.barrier,
+                                         ret_cnt_i[UPSTREAM_PORT][int_tx_i.desc.egr_vc],
+                                         enq_cnt_i[UPSTREAM_PORT][int_tx_i.desc.egr_vc]);
 
   always_comb begin
     int_entry              = '0;
@@ -139,7 +142,6 @@ module gsw_egr_sched
           port_id_t    src_at;
           vc_id_t      vc_at;
           tlp_class_e  cls_at;
-          order_cnt_t  gap;
           tlp_credit_t need;
 
           src_at     = PORT_W'(slot);
@@ -158,12 +160,8 @@ module gsw_egr_sched
             need     = int_tx_i.desc.data_credits;
           end else begin
             present  = cand_i[slot][vc][cls].valid;
-            gap      = ret_cnt_i[slot][vc] - cand_i[slot][vc][cls].entry.barrier;
-            order_ok = (cls == int'(CLASS_P))
-                    || ((cls == int'(CLASS_CPL)) && cand_i[slot][vc][cls].entry.relaxed)
-                    || !gap[ORDER_CNT_W-1]
-                    || (cand_i[slot][vc][cls].entry.id_ordered && id_uniform_i[slot][vc]
-                        && (id_value_i[slot][vc] != cand_i[slot][vc][cls].entry.order_id));
+            order_ok = order_met(cand_i[slot][vc][cls].entry, cls_at, ret_cnt_i[slot][vc],
+                                 enq_cnt_i[slot][vc], id_uniform_i[slot][vc], id_value_i[slot][vc]);
             need     = cand_i[slot][vc][cls].entry.data_credits;
           end
           credit_ok = hdr_avail[vc][cls] && (data_avail[vc][cls] >= (TLP_CREDIT_W + 1)'(need));
@@ -385,15 +383,14 @@ module gsw_egr_sched
   end
 
   // Ordering barrier holds for every request or completion that issues
-  order_cnt_t issue_gap;
-
-  assign issue_gap = ret_cnt_i[issue_q.src][issue_q.vc] - issue_q.entry.barrier;
-
   `GSW_ASSERT(barrier_met_at_issue,
               !(issuing && !issue_q.flush && !issue_q.internal && (issue_q.cls != CLASS_P)
                 && !((issue_q.cls == CLASS_CPL) && issue_q.entry.relaxed)
                 && !issue_q.entry.id_ordered)
-              || !issue_gap[ORDER_CNT_W-1])
+              || !barrier_unmet(issue_q.entry.barrier, ret_cnt_i[issue_q.src][issue_q.vc],
+                                enq_cnt_i[issue_q.src][issue_q.vc]))
+  `GSW_ASSERT(copy_barrier_met_at_issue,
+              !(issuing && !issue_q.flush && issue_q.internal) || int_barrier_ok)
   `GSW_ASSERT(pick_still_present,
               !(pick_q.valid && !freeze_i && (pick_flush_q == flush_i)) || pick_present)
   `GSW_ASSERT(no_issue_when_full, !issuing || (rec_count_i < (INFLIGHT_W + 1)'(MAX_INFLIGHT)))

@@ -17,6 +17,7 @@ module gsw_int_drain
   // Queues bound for the internal function
   input  qm_cand_array_t                                          cand_i,
   input  order_cnt_t [NUM_PORTS-1:0][NUM_VCS-1:0]                 ret_cnt_i,
+  input  order_cnt_t [NUM_PORTS-1:0][NUM_VCS-1:0]                 enq_cnt_i,
   input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                 id_uniform_i,
   input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][15:0]           id_value_i,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -86,15 +87,10 @@ module gsw_int_drain
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          order_cnt_t gap;
-          logic       order_ok;
-          gap      = ret_cnt_i[slot][vc] - cand_i[slot][vc][cls].entry.barrier;
-          order_ok = (cls == int'(CLASS_P))
-                  || ((cls == int'(CLASS_CPL)) && cand_i[slot][vc][cls].entry.relaxed)
-                  || !gap[ORDER_CNT_W-1]
-                  || (cand_i[slot][vc][cls].entry.id_ordered && id_uniform_i[slot][vc]
-                      && (id_value_i[slot][vc] != cand_i[slot][vc][cls].entry.order_id));
-          elig_next[slot][vc][cls] = cand_i[slot][vc][cls].valid && order_ok;
+          elig_next[slot][vc][cls] = cand_i[slot][vc][cls].valid
+                                  && order_met(cand_i[slot][vc][cls].entry, tlp_class_e'(cls),
+                                               ret_cnt_i[slot][vc], enq_cnt_i[slot][vc],
+                                               id_uniform_i[slot][vc], id_value_i[slot][vc]);
         end
       end
     end

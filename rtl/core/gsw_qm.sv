@@ -64,10 +64,12 @@ module gsw_qm
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     order_cnt_t fence_cnt;
     order_cnt_t [NUM_PORTS-1:0][NUM_VCS-1:0] engine_ret_cnt;
+    order_cnt_t [NUM_PORTS-1:0][NUM_VCS-1:0] engine_enq_cnt;
 
     for (genvar src = 0; src < NUM_PORTS; src++) begin : g_ret
       for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
         assign engine_ret_cnt[src][vc] = ret_cnt_o[src][engine][vc];
+        assign engine_enq_cnt[src][vc] = enq_cnt_o[src][engine][vc];
       end
     end
 
@@ -93,6 +95,7 @@ module gsw_qm
       .retire_i     (retire_i[engine]),
       .rewind_i     (rewind_i[engine]),
       .ret_cnt_i    (engine_ret_cnt),
+      .enq_cnt_i    (engine_enq_cnt),
       .fence_cnt_i  (fence_cnt),
       .empty_o      (queues_empty_o[engine])
     );

@@ -30,8 +30,9 @@ module gsw_qm_queues
   input  qm_sel_t                         retire_i,
   input  qm_rewind_t                      rewind_i,
 
-  // Posted requests retired towards this engine, per source and VC
+  // Posted requests retired and enqueued towards this engine, per source and VC
   input  order_cnt_t  [NUM_PORTS-1:0][NUM_VCS-1:0] ret_cnt_i,
+  input  order_cnt_t  [NUM_PORTS-1:0][NUM_VCS-1:0] enq_cnt_i,
 
   // Broadcasts settled for this port, which open port 0's posted queue
   /* verilator lint_off UNUSEDSIGNAL */
@@ -209,6 +210,8 @@ module gsw_qm_queues
   // --------------------------------------------------------------------------
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
     localparam int unsigned SRC = queue / (NUM_VCS * NUM_CLASSES);
+    localparam int unsigned VC  = (queue / NUM_CLASSES) % NUM_VCS;
+    localparam int unsigned CLS = queue % NUM_CLASSES;
 
     logic do_enq;
     logic do_issue;
@@ -231,17 +234,12 @@ module gsw_qm_queues
     assign issue_follows[queue] = do_issue && succ_follows;
 
     // A waiting candidate whose barrier is met takes the retired count as its
-    // barrier, so that later posted requests passing it never wrap the gap.
-    // At most HDR_ENTRIES posted requests can be ahead of an unmet one.
-    localparam int unsigned VC  = (queue / NUM_CLASSES) % NUM_VCS;
-    localparam int unsigned CLS = queue % NUM_CLASSES;
+    // barrier, so that it stays met however many posted requests pass it
+    logic refresh;
 
-    order_cnt_t ahead;
-    logic       refresh;
-
-    assign ahead   = cand_q[queue].barrier - ret_cnt_i[SRC][VC];
     assign refresh = (CLS != int'(CLASS_P)) && (state_q[queue] == CAND_VALID)
-                  && ((ahead == '0) || (ahead > ORDER_CNT_W'(HDR_ENTRIES)));
+                  && !barrier_unmet(cand_q[queue].barrier, ret_cnt_i[SRC][VC],
+                                    enq_cnt_i[SRC][VC]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
