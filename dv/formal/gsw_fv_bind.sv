@@ -86,6 +86,7 @@ bind gsw_qm_order gsw_qm_order_props u_order_props (
   .enq_i        (enq_i),
   .enq_barrier_o(enq_barrier_o),
   .posted_ret_i (posted_ret_i),
+  .settle_i     (settle_i),
   .enq_cnt_o    (enq_cnt_o),
   .ret_cnt_o    (ret_cnt_o),
   .id_uniform_o (id_uniform_o),

@@ -14,10 +14,14 @@ module gsw_fv_qm_order
   input logic                          clk_i,
   input logic                          rst_ni,
   input enq_t        [NUM_PORTS-1:0]   enq_i,
-  input posted_ret_t [NUM_ENGINES-1:0] posted_ret_i
+  input posted_ret_t [NUM_ENGINES-1:0] posted_ret_i,
+  input logic        [NUM_PORTS-1:0]   settle_i
 );
 
   order_cnt_t [NUM_PORTS-1:0]                               enq_barrier;
+  /* verilator lint_off UNUSEDSIGNAL */
+  order_cnt_t                                               bcast_cnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   order_cnt_t [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]   enq_cnt;
   order_cnt_t [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]   ret_cnt;
   logic       [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]   id_uniform;
@@ -42,6 +46,8 @@ module gsw_fv_qm_order
     .enq_i        (enq_i),
     .enq_barrier_o(enq_barrier),
     .posted_ret_i (posted_ret_i),
+    .settle_i     (settle_i),
+    .bcast_cnt_o  (bcast_cnt),
     .enq_cnt_o    (enq_cnt),
     .ret_cnt_o    (ret_cnt),
     .id_uniform_o (id_uniform),
@@ -58,6 +64,7 @@ module gsw_fv_qm_order
     .enq_i        (enq_i),
     .enq_barrier_o(enq_barrier),
     .posted_ret_i (posted_ret_i),
+    .settle_i     (settle_i),
     .enq_cnt_o    (enq_cnt),
     .ret_cnt_o    (ret_cnt),
     .id_uniform_o (id_uniform),

@@ -101,6 +101,7 @@ module gsw_core
   fin_state_t     [NUM_ENGINES-1:0] fin_state;
   logic           [NUM_ENGINES-1:0] queues_empty;
   order_cnt_t     [NUM_PORTS-1:0]   fence_cnt;
+  logic           [NUM_PORTS-1:0]   settle;
   order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       enq_cnt;
   order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       ret_cnt;
   logic           [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       id_uniform;
@@ -117,6 +118,7 @@ module gsw_core
     .rewind_i    (rewind),
     .posted_ret_i(posted_ret),
     .fence_cnt_i (fence_cnt),
+    .settle_i    (settle),
     .fin_query_i (fin_query),
     .fin_state_o (fin_state),
     .queues_empty_o(queues_empty),
@@ -316,10 +318,12 @@ module gsw_core
   localparam int unsigned DRAIN = NUM_PORTS;
 
   order_cnt_t [NUM_PORTS-1:0] up_posted_cnt;
+  order_cnt_t [NUM_PORTS-1:0] up_retired_cnt;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      up_posted_cnt[port] = enq_cnt[UPSTREAM_PORT][port][0];
+      up_posted_cnt[port]  = enq_cnt[UPSTREAM_PORT][port][0];
+      up_retired_cnt[port] = ret_cnt[UPSTREAM_PORT][port][0];
     end
   end
 
@@ -331,7 +335,8 @@ module gsw_core
     .enq_cnt_i      (engine_enq_cnt[DRAIN]),
     .id_uniform_i   (engine_id_uniform[DRAIN]),
     .id_value_i     (engine_id_value[DRAIN]),
-    .up_posted_cnt_i(up_posted_cnt),
+    .up_posted_cnt_i (up_posted_cnt),
+    .up_retired_cnt_i(up_retired_cnt),
     .up_enq_i       (enq[UPSTREAM_PORT]),
     .issue_o        (issue[DRAIN]),
     .retire_o       (retire[DRAIN]),
@@ -350,7 +355,8 @@ module gsw_core
     .int_tx_i       (int_tx_i),
     .port_status_i  (port_status_i),
     .int_tx_pop_i   (int_tx_pop_o),
-    .fence_cnt_o    (fence_cnt)
+    .fence_cnt_o    (fence_cnt),
+    .settle_o       (settle)
   );
 
   // The drain reads headers only and walks lists to free them

@@ -23,6 +23,7 @@ module gsw_int_drain
   /* verilator lint_off UNUSEDSIGNAL */
   // Port 0's enqueues and posted counts on VC0, for broadcasts only
   input  order_cnt_t [NUM_PORTS-1:0]                              up_posted_cnt_i,
+  input  order_cnt_t [NUM_PORTS-1:0]                              up_retired_cnt_i,
   input  enq_t                                                    up_enq_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output qm_sel_t                                                 issue_o,
@@ -55,7 +56,8 @@ module gsw_int_drain
   input  port_status_t [NUM_PORTS-1:0]                            port_status_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic         [NUM_PORTS-1:0]                            int_tx_pop_i,
-  output order_cnt_t   [NUM_PORTS-1:0]                            fence_cnt_o
+  output order_cnt_t   [NUM_PORTS-1:0]                            fence_cnt_o,
+  output logic         [NUM_PORTS-1:0]                            settle_o
 );
 
   typedef logic [NUM_SLOTS-1:0][NUM_VCS-1:0][NUM_CLASSES-1:0] queue_mask_t;
@@ -354,7 +356,7 @@ module gsw_int_drain
   // pointer and counts the broadcasts settled for it. That count opens port
   // 0's posted queue to the port (gsw_qm_queues). The drain holds a further
   // broadcast while every entry is in use.
-  localparam int unsigned SETTLE_DEPTH = 8;
+  localparam int unsigned SETTLE_DEPTH = BCAST_SETTLE_DEPTH;
   localparam int unsigned SETTLE_IDX_W = $clog2(SETTLE_DEPTH);
   localparam int unsigned SETTLE_PTR_W = SETTLE_IDX_W + 1;
 
@@ -363,6 +365,7 @@ module gsw_int_drain
 
   logic        [SETTLE_DEPTH-1:0]                handed_q;
   logic        [SETTLE_DEPTH-1:0][NUM_PORTS-1:0] wait_q;
+  bcast_counts_t [SETTLE_DEPTH-1:0]              copy_barrier_q;
   settle_ptr_t                                   head_q;
   settle_ptr_t                                   tail_q;
   settle_ptr_t [NUM_PORTS-1:0]                   walk_q;
@@ -425,13 +428,15 @@ module gsw_int_drain
   // Entry updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      handed_q <= '0;
-      wait_q   <= '0;
+      handed_q       <= '0;
+      wait_q         <= '0;
+      copy_barrier_q <= '0;
     end else begin
       for (int entry = 0; entry < SETTLE_DEPTH; entry++) begin
         if (settle_alloc && (tail_q[SETTLE_IDX_W-1:0] == SETTLE_IDX_W'(entry))) begin
-          handed_q[entry] <= !fin_state_i.bad;
-          wait_q[entry]   <= fin_state_i.bad ? '0 : DS_MASK;
+          handed_q[entry]       <= !fin_state_i.bad;
+          wait_q[entry]         <= fin_state_i.bad ? '0 : DS_MASK;
+          copy_barrier_q[entry] <= bcast_counts;
         end else if (copy_settle && push_hit && (push_idx == SETTLE_IDX_W'(entry))) begin
           handed_q[entry] <= 1'b0;
           for (int port = 0; port < NUM_PORTS; port++) begin
@@ -449,7 +454,11 @@ module gsw_int_drain
     end
   end
 
-  // Walk per port and retirement of entries settled everywhere
+  // Walk per port and retirement of entries settled everywhere. Each copy
+  // counts as a posted request of port 0 to its port, so an entry settles
+  // for a port only once the posted requests queued before the broadcast
+  // have retired there. A discarded or skipped copy would otherwise be
+  // counted before them and let a later read pass one of them.
   logic [NUM_PORTS-1:0] walk_step;
   logic                 head_pass;
 
@@ -459,7 +468,9 @@ module gsw_int_drain
       settle_idx_t entry;
       entry           = walk_q[port][SETTLE_IDX_W-1:0];
       walk_step[port] = DS_MASK[port] && (walk_q[port] != tail_q)
-                     && !handed_q[entry] && !wait_q[entry][port];
+                     && !handed_q[entry] && !wait_q[entry][port]
+                     && !barrier_unmet(copy_barrier_q[entry][port], up_retired_cnt_i[port],
+                                       up_posted_cnt_i[port]);
       if (DS_MASK[port] && (walk_q[port] == head_q)) begin
         head_pass = 1'b0;
       end
@@ -489,6 +500,7 @@ module gsw_int_drain
   end
 
   assign fence_cnt_o = settled_q;
+  assign settle_o    = walk_step;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_settle_check
     if (port != UPSTREAM_PORT) begin : g_down

@@ -23,6 +23,7 @@ module gsw_qm
   input  qm_rewind_t     [NUM_ENGINES-1:0]                          rewind_i,
   input  posted_ret_t    [NUM_ENGINES-1:0]                          posted_ret_i,
   input  order_cnt_t     [NUM_PORTS-1:0]                            fence_cnt_i,
+  input  logic           [NUM_PORTS-1:0]                            settle_i,
   input  fin_query_t     [NUM_ENGINES-1:0]                          fin_query_i,
   output fin_state_t     [NUM_ENGINES-1:0]                          fin_state_o,
   output logic           [NUM_ENGINES-1:0]                          queues_empty_o,
@@ -40,6 +41,7 @@ module gsw_qm
   // Ordering counts
   // --------------------------------------------------------------------------
   order_cnt_t [NUM_PORTS-1:0] enq_barrier;
+  order_cnt_t                 bcast_cnt;
 
   gsw_qm_order u_order (
     .clk_i        (clk_i),
@@ -47,6 +49,8 @@ module gsw_qm
     .enq_i        (enq_i),
     .enq_barrier_o(enq_barrier),
     .posted_ret_i (posted_ret_i),
+    .settle_i     (settle_i),
+    .bcast_cnt_o  (bcast_cnt),
     .enq_cnt_o    (enq_cnt_o),
     .ret_cnt_o    (ret_cnt_o),
     .id_uniform_o (id_uniform_o),
@@ -97,6 +101,7 @@ module gsw_qm
       .ret_cnt_i    (engine_ret_cnt),
       .enq_cnt_i    (engine_enq_cnt),
       .fence_cnt_i  (fence_cnt),
+      .bcast_cnt_i  (bcast_cnt),
       .empty_o      (queues_empty_o[engine])
     );
   end

@@ -17,8 +17,12 @@ module gsw_qm_order
   input  enq_t        [NUM_PORTS-1:0]                               enq_i,
   output order_cnt_t  [NUM_PORTS-1:0]                               enq_barrier_o,
 
-  // Posted removals per engine
+  // Posted removals per engine, and broadcast copies settled per port
   input  posted_ret_t [NUM_ENGINES-1:0]                             posted_ret_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic        [NUM_PORTS-1:0]                               settle_i,  // port 0 gets no copy
+  /* verilator lint_on UNUSEDSIGNAL */
+  output order_cnt_t                                                bcast_cnt_o,
 
   // Counts per source, destination and VC
   output order_cnt_t  [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]   enq_cnt_o,
@@ -51,6 +55,12 @@ module gsw_qm_order
     end
   end
 
+  // Each copy counts as a posted request of port 0 to its port on VC0, from
+  // the broadcast's enqueue until it settles there. Reads and completions
+  // from port 0 then wait for the copies queued before them.
+  localparam int unsigned COPY_VC   = 0;
+  localparam int unsigned MAX_AHEAD = HDR_ENTRIES + BCAST_SETTLE_DEPTH;
+
   for (genvar src = 0; src < NUM_PORTS; src++) begin : g_src
     dest_id_t enq_dest;
     vc_id_t   enq_vc;
@@ -73,9 +83,21 @@ module gsw_qm_order
       for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
         logic       bump_enq;
         logic       bump_ret;
+        logic       bump_copy;
+        logic       bump_settle;
         order_cnt_t outstanding;
 
-        assign bump_enq    = enq_posted && (enq_dest == DEST_W'(dest)) && (enq_vc == VC_W'(vc));
+        if ((src == UPSTREAM_PORT) && (dest < NUM_PORTS) && (dest != UPSTREAM_PORT)
+            && (vc == COPY_VC)) begin : g_copy
+          assign bump_copy   = bcast_enq;
+          assign bump_settle = settle_i[dest];
+        end else begin : g_no_copy
+          assign bump_copy   = 1'b0;
+          assign bump_settle = 1'b0;
+        end
+
+        assign bump_enq    = (enq_posted && (enq_dest == DEST_W'(dest)) && (enq_vc == VC_W'(vc)))
+                          || bump_copy;
         assign outstanding = enq_cnt_q[src][dest][vc] - ret_cnt_q[src][dest][vc];
 
         if (dest < NUM_ENGINES) begin : g_ret
@@ -102,19 +124,23 @@ module gsw_qm_order
                 uniform_q[src][dest][vc] <= 1'b0;
               end
             end
-            if (bump_ret) begin
-              ret_cnt_q[src][dest][vc] <= ret_cnt_q[src][dest][vc] + 1'b1;
+            if (bump_ret || bump_settle) begin
+              ret_cnt_q[src][dest][vc] <= ret_cnt_q[src][dest][vc]
+                                        + ORDER_CNT_W'(bump_ret) + ORDER_CNT_W'(bump_settle);
             end
           end
         end
 
-        // Retired never passes enqueued, and a partition holds at most 256
-        `GSW_ASSERT(retire_behind_enqueue, !(bump_ret && (outstanding == '0)))
-        `GSW_ASSERT(outstanding_in_range, outstanding <= ORDER_CNT_W'(HDR_ENTRIES))
+        // Retired never passes enqueued. A partition holds at most 256 entries,
+        // and the settle table at most eight broadcasts whose copies are owed.
+        `GSW_ASSERT(retire_behind_enqueue,
+                    outstanding >= (ORDER_CNT_W'(bump_ret) + ORDER_CNT_W'(bump_settle)))
+        `GSW_ASSERT(outstanding_in_range, outstanding <= ORDER_CNT_W'(MAX_AHEAD))
       end
     end
   end
 
+  assign bcast_cnt_o  = bcast_enq_q;
   assign enq_cnt_o    = enq_cnt_q;
   assign ret_cnt_o    = ret_cnt_q;
   assign id_uniform_o = uniform_q;

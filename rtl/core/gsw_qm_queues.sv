@@ -34,9 +34,11 @@ module gsw_qm_queues
   input  order_cnt_t  [NUM_PORTS-1:0][NUM_VCS-1:0] ret_cnt_i,
   input  order_cnt_t  [NUM_PORTS-1:0][NUM_VCS-1:0] enq_cnt_i,
 
-  // Broadcasts settled for this port, which open port 0's posted queue
+  // Broadcasts settled for this port and copied broadcasts enqueued, which
+  // open port 0's posted queue
   /* verilator lint_off UNUSEDSIGNAL */
   input  order_cnt_t                      fence_cnt_i,  // unused by port 0 and the drain
+  input  order_cnt_t                      bcast_cnt_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // No entry in any queue of this engine
@@ -292,7 +294,6 @@ module gsw_qm_queues
     if ((ENGINE != UPSTREAM_PORT) && (ENGINE < NUM_PORTS) && (queue == FENCE_QUEUE))
     begin : g_fence
       order_cnt_t next_tag;
-      order_cnt_t fence_gap;
       logic       fence_open_q;
 
       // Tag of the candidate of the next cycle, in the priority of the update above
@@ -309,15 +310,14 @@ module gsw_qm_queues
         end
       end
 
-      // The count is taken a cycle early, which can only hold the fence a
-      // cycle longer, because it never decreases
-      assign fence_gap = fence_cnt_i - next_tag;
-
+      // The settled count is taken a cycle early, which can only hold the
+      // fence a cycle longer, because it never decreases. The tag is judged
+      // like a barrier so that the compare survives the 12-bit wrap.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           fence_open_q <= 1'b0;
         end else begin
-          fence_open_q <= !fence_gap[ORDER_CNT_W-1];
+          fence_open_q <= !barrier_unmet(next_tag, fence_cnt_i, bcast_cnt_i);
         end
       end
 

@@ -13,6 +13,9 @@ package gsw_core_pkg;
   // Cycles from a granted read request to its response
   localparam int unsigned BUF_RD_LATENCY = 2;
 
+  // Broadcasts handed on by the drain and not yet settled on every port
+  localparam int unsigned BCAST_SETTLE_DEPTH = 8;
+
   typedef logic [CELL_CNT_W-1:0] cell_cnt_t;
 
   // --------------------------------------------------------------------------
