@@ -121,16 +121,21 @@ module gsw_qm_queues
   // Scheduler events
   // --------------------------------------------------------------------------
   queue_idx_t issue_queue;
-  queue_idx_t retire_queue;
-  queue_idx_t rewind_queue;
   logic       issue_needs_fetch;
 
-  assign issue_queue  = queue_of(issue_i.src, issue_i.vc, issue_i.cls);
-  assign retire_queue = queue_of(retire_i.src, retire_i.vc, retire_i.cls);
-  assign rewind_queue = queue_of(rewind_i.src, rewind_i.vc, rewind_i.cls);
+  assign issue_queue = queue_of(issue_i.src, issue_i.vc, issue_i.cls);
 
   // Formed from the per-queue compares, not from a wide select of the counts
   logic [NUM_QUEUES-1:0] issue_follows;
+  hdr_idx_t [NUM_QUEUES-1:0] issue_idx_hit;
+  hdr_idx_t              issue_idx;
+
+  always_comb begin
+    issue_idx = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      issue_idx = issue_idx | issue_idx_hit[queue];
+    end
+  end
 
   assign issue_needs_fetch = |issue_follows;
 
@@ -193,7 +198,7 @@ module gsw_qm_queues
         if (issue_needs_fetch) begin
           fetch_q.valid <= 1'b1;
           fetch_q.src   <= issue_i.src;
-          fetch_q.addr  <= cand_q[issue_queue].idx;
+          fetch_q.addr  <= issue_idx;
           fetch_queue_q <= issue_queue;
         end else if (retry_valid) begin
           fetch_q.valid <= 1'b1;
@@ -223,10 +228,16 @@ module gsw_qm_queues
     logic do_rsp;
     logic succ_follows;
 
+    // Events are decoded from their fields, so no index adder sits behind
+    // the scheduler's issue register
+    function automatic logic names_queue(port_id_t src, vc_id_t vc, tlp_class_e cls);
+      return (src == PORT_W'(SRC)) && (vc == VC_W'(VC)) && (cls == tlp_class_e'(CLS));
+    endfunction
+
     assign do_enq    = enq_hit[queue];
-    assign do_issue  = issue_i.valid && (issue_queue == QUEUE_W'(queue));
-    assign do_retire = retire_i.valid && (retire_queue == QUEUE_W'(queue));
-    assign do_rewind = rewind_i.valid && (rewind_queue == QUEUE_W'(queue));
+    assign do_issue  = issue_i.valid && names_queue(issue_i.src, issue_i.vc, issue_i.cls);
+    assign do_retire = retire_i.valid && names_queue(retire_i.src, retire_i.vc, retire_i.cls);
+    assign do_rewind = rewind_i.valid && names_queue(rewind_i.src, rewind_i.vc, rewind_i.cls);
     assign do_grant  = fetch_granted && (fetch_queue_q == QUEUE_W'(queue))
                     && (state_q[queue] == CAND_FETCH) && (fetch_q.addr == last_q[queue]);
     assign do_rsp    = rsp_valid_q && (rsp_queue_q == QUEUE_W'(queue));
@@ -234,6 +245,7 @@ module gsw_qm_queues
     // Another entry already sits behind the one being issued
     assign succ_follows         = count_q[queue] > QCOUNT_W'(issued_q[queue]) + 1'b1;
     assign issue_follows[queue] = do_issue && succ_follows;
+    assign issue_idx_hit[queue] = do_issue ? cand_q[queue].idx : '0;
 
     // A waiting candidate whose barrier is met takes the retired count as its
     // barrier, so that it stays met however many posted requests pass it
