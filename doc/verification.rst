@@ -301,15 +301,18 @@ formal.buf_free_b13   0 and 13 of 512 rows,    cell is in exactly one of the fre
                       2 return ports           prefetched row, the spare row and the held
                                                cells, so free plus held is the whole bank
 formal.qm_order,      ``gsw_qm_order``, full   While a posted request is outstanding, a     smtbmc yices,    Full
-formal.qm_order_ds    size, queues (0, 8, VC1) later request or completion of the same      k-induction 1
-                      and (5, 2, VC0)          source, destination and VC never finds its
-                                               barrier met, and ID-based Ordering never
-                                               lets it pass a request with its own ID
+formal.qm_order_ds,   size, queues (0, 8, VC1) later request or completion of the same      k-induction 1
+formal.qm_order_copy  (5, 2, VC0) and          source, destination and VC never finds its
+                      (0, 3, VC0)              barrier met, and ID-based Ordering never
+                                               lets it pass a request with its own ID. On
+                                               (0, 3, VC0) broadcast copies count as
+                                               posted requests
 ===================== ======================== ============================================ ================ ==========
 
 The banks of the free list and the queues of the ordering counts are copies of
-one generate body, so two of each are proved. The counts alone do not keep a
-met barrier met: the egress compares 12-bit counts, and the queue manager
+one generate body, so two of each are proved, and a third queue of the counts
+is proved because port 0's queues on VC0 also count broadcast copies. The
+counts alone do not keep a met barrier met, because the queue manager
 refreshes the barrier of a waiting candidate, which no proof covers yet. The
 replay store has no proof yet either.
 
@@ -327,7 +330,9 @@ Unit             Rule
 ``gsw_buf_free`` Only the row offered in the cycle before is taken. Only a held cell is returned,
                  and at most once a cycle.
 ``gsw_qm_order`` A posted removal follows its enqueue and removals of a queue keep its order. A
-                 source has at most 256 posted requests outstanding to one destination and VC.
+                 source has at most 256 posted requests outstanding to one destination and VC,
+                 and port 0 at most 264 with the copies of broadcasts to a downstream port. A
+                 copy settles only with a posted request of port 0 to its port outstanding.
 ================ ================================================================================
 
 5.7 Coverage
