@@ -276,8 +276,7 @@ Copies queued by the internal function  Entry marked in *n*. A port without a co
 Copy retires in the read engine         Entry settled for the port in *n* + 1, count raised in
                                         *n* + 2, candidate shown from *n* + 3
 Port leaves DL_Active                   Seen at the same edge as in the internal TLP source, which
-                                        discards the queued copies then, except a copy that the
-                                        scheduler holds in a stage
+                                        discards the queued copies then
 ======================================= ==========================================================
 
 The fence result is registered beside the candidate and computed from the
@@ -291,12 +290,13 @@ the writes before it, and the writes that the fence holds wait only for the
 copy, so the two never wait on each other for credits. A port that leaves
 DL_Active flushes both.
 
-The internal TLP source never discards an entry, copy or completion, that the
-scheduler holds in its pick, select, check or issue stage. Such an entry is
-issued or dropped by the scheduler, and when its port has left DL_Active it is
-removed under the flush rule of 1.6.2 and counted once, in INT_BCAST_DROP for
-a copy and in INT_CPL_DROP for a completion. An entry is therefore never both
-issued and discarded, and its queue is popped once.
+The internal TLP source discards its entries, copies and completions, at the
+same edge at which the flush register of the port is set. The check stage of
+the scheduler therefore drops an entry of the internal TLP source when the
+port state that sets the flush register at the next edge is not DL_Active, or
+the port is contained, and such an entry is never issued in the cycle in which
+it is discarded. It is counted once, by the internal TLP source, and its queue
+is popped once.
 
 Assertions check that a fenced candidate is issued only while its fence is
 open, that an open fence stays open, that the control slice queues copies only
@@ -371,8 +371,10 @@ Pick          *n*     VC, source and class arbitration on the registered eligibi
 Select        *n* + 1 Candidate of the picked queue read from the queue manager.
                       Dropped on a freeze or a change of flush
 Check         *n* + 2 Partner credits checked against Credits Consumed. Dropped on a
-                      freeze, a change of flush, or a VC that is not ready. The
-                      result is the registered valid of the issue stage
+                      freeze, including one decided in this cycle, a change of
+                      flush, a VC that is not ready, or an entry of the internal
+                      TLP source whose port is being flushed (1.6.2). The result
+                      is the registered valid of the issue stage
 Issue         *n* + 3 Issue to the queue manager, push to the read engine and update
                       of Credits Consumed. Never dropped
 ============= ======= ===============================================================
@@ -585,9 +587,10 @@ The lag has the consequences below for containment.
   routed to the port while it is in DL_Init is flushed if it reaches the issue
   stage by the cycle in which the register clears, and is otherwise sent on the
   new link. The ordering rules hold among the TLPs that are sent.
-* A copy or a completion of the internal TLP source in a stage when its port
-  leaves DL_Active is left to the scheduler and this table, and the internal
-  TLP source does not discard it (1.5.1). It is counted once.
+* An entry of the internal TLP source is dropped at the check when the port
+  state of that cycle would set the register, because the internal TLP source
+  discards it at the same edge (1.5.1). This is the only use of the port state
+  before the register.
 
 ``port_empty_o[p]`` is asserted when nothing is held for egress port *p*: no
 descriptor between its arrival and its enqueue at any ingress, no entry in any

@@ -108,13 +108,13 @@ the README and the known issues.
 |      | passed its own earlier posted write and the  |           |                                              |                                    |
 |      | host read stale data.                        |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| P1   | An underrun at cycle t while the next entry  | high      | Every stage drops its TLP on a freeze or a   | issue-pipeline model (planted      |
-|      | of the same queue sat in the issue stage:    |           | change of flush, and the issue stage also on | fault caught as an invariant);     |
-|      | that entry was still pushed, issued and      |           | a VC that is not ready. Nothing is consumed  | assertion no_issue_when_frozen     |
-|      | consumed in cycle t, outside the engine's    |           | or issued before the issue stage, and a push |                                    |
-|      | drop list, so it was sent ahead of the       |           | in the cycle a walk starts is part of that   |                                    |
-|      | resent TLP or issued twice with its credits  |           | walk.                                        |                                    |
-|      | consumed twice.                              |           |                                              |                                    |
+| P1   | An underrun at cycle t while the next entry  | high      | The select and check stages drop their TLP   | issue-pipeline model (planted      |
+|      | of the same queue sat in the issue stage:    |           | on a freeze or a change of flush, and the    | fault caught as an invariant);     |
+|      | that entry was still pushed, issued and      |           | check also on a VC that is not ready and on  | assertions no_push_while_walking   |
+|      | consumed in cycle t, outside the engine's    |           | a freeze decided in its own cycle. The issue | and no_issue_after_freeze          |
+|      | drop list, so it was sent ahead of the       |           | stage is final, so nothing is consumed or    |                                    |
+|      | resent TLP or issued twice with its credits  |           | issued before it, and a push in the cycle a  |                                    |
+|      | consumed twice.                              |           | walk starts is part of that walk.            |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | P2   | With the issue pipeline one queue issues     | medium    | The rate is stated for one queue: full link  | throughput; no test yet runs       |
 |      | once in seven cycles, so a single source of  |           | rate for TLPs of four beats or more, one TLP | 64-byte permutation writes         |
@@ -170,9 +170,9 @@ the README and the known issues.
 |      | routed to the port, so a continuous write    |           | link-down.                                   |                                    |
 |      | stream to it held the port for good.         |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| Q10  | With a final issue stage, a copy issued in   | medium    | The internal TLP source does not discard an  | not built (issue-prefetch). The    |
-|      | the cycle in which the internal TLP source   |           | entry held in a scheduler stage, which the   | present issue stage drops on a     |
-|      | saw its port leave DL_Active was also        |           | flush rule removes and counts once.          | change of flush                    |
-|      | discarded, so it was counted twice and its   |           |                                              |                                    |
+| Q10  | With a final issue stage, a copy issued in   | medium    | The check stage drops an internal entry when | dpc_contain; upstream_linkdown;    |
+|      | the cycle in which the internal TLP source   |           | the port state that sets the flush register  | bcast_barrier; no test moves a     |
+|      | saw its port leave DL_Active was also        |           | at the next edge is not DL_Active or the     | link-down across the issue of a    |
+|      | discarded, so it was counted twice and its   |           | port is contained.                           | copy                               |
 |      | queue could be popped twice.                 |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+

@@ -153,18 +153,23 @@ module gsw_core
   handoff_t [NUM_PORTS-1:0] handoff;
   logic     [NUM_PORTS-1:0] handoff_ready;
   logic     [NUM_PORTS-1:0] flush_q;
+  logic     [NUM_PORTS-1:0] flush_next;
   logic     [NUM_PORTS-1:0] contained_q;
   logic     [NUM_PORTS-1:0] engine_idle;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      flush_next[port] = (port_status_i[port].dl_state != DL_ACTIVE) || port_contained_i[port];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_q     <= '1;
       contained_q <= '0;
     end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        flush_q[port]     <= (port_status_i[port].dl_state != DL_ACTIVE) || port_contained_i[port];
-        contained_q[port] <= port_contained_i[port];
-      end
+      flush_q     <= flush_next;
+      contained_q <= port_contained_i;
     end
   end
 
@@ -173,6 +178,7 @@ module gsw_core
     egr_rec_t            rec;
     logic [INFLIGHT_W:0] rec_count;
     logic                freeze;
+    logic                freeze_start;
     credit_ret_t         credit_ret;
     logic                int_clear;
     logic [5:0]          credit_stall;
@@ -195,8 +201,10 @@ module gsw_core
       .fc_limit_i    (fc_limit_i[port]),
       .arb_cfg_i     (arb_cfg_i[port]),
       .flush_i       (flush_q[port]),
+      .flush_next_i  (flush_next[port]),
       .rec_count_i   (rec_count),
       .freeze_i      (freeze),
+      .freeze_start_i(freeze_start),
       .rec_push_o    (rec_push),
       .rec_o         (rec),
       .credit_ret_i  (credit_ret),
@@ -210,6 +218,7 @@ module gsw_core
       .rec_i          (rec),
       .rec_count_o    (rec_count),
       .freeze_o       (freeze),
+      .freeze_start_o (freeze_start),
       .credit_ret_o   (credit_ret),
       .int_clear_o    (int_clear),
       .retire_o       (retire[port]),

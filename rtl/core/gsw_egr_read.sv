@@ -17,6 +17,7 @@ module gsw_egr_read
   input  egr_rec_t                        rec_i,
   output logic [INFLIGHT_W:0]             rec_count_o,
   output logic                            freeze_o,
+  output logic                            freeze_start_o,
   output credit_ret_t                     credit_ret_o,
   output logic                            int_clear_o,
 
@@ -624,6 +625,11 @@ module gsw_egr_read
     end
   end
 
+  // A walk or a nullified completion decided in this cycle freezes the
+  // scheduler from the next one. The check stage drops on it, because the
+  // issue stage after it is never dropped and would push into the walk.
+  assign freeze_start_o = start_walk || (done_port_null && !pnull_q);
+
   // ==========================================================================
   // Retirement in issue order
   // ==========================================================================
@@ -833,7 +839,7 @@ module gsw_egr_read
   // Assertions
   // ==========================================================================
   `GSW_ASSERT(record_push_has_room, !rec_push_i || (count_q < (INFLIGHT_W + 1)'(MAX_INFLIGHT)))
-  `GSW_ASSERT(no_push_while_walking, !(rec_push_i && walk_step))
+  `GSW_ASSERT(no_push_while_walking, !(rec_push_i && (walk_step || pnull_q)))
   `GSW_ASSERT(xfer_held, (st_q == ST_CELLS) && xfer_valid && !egr_ready_i |=> xfer_valid)
   `GSW_ASSERT(done_for_seen_record, !egr_done_i.valid || !seen_empty)
   `GSW_ASSERT(done_nullified_when_expected,

@@ -33,10 +33,12 @@ module gsw_egr_sched
   input  fc_limit_t                                   fc_limit_i,
   input  arb_cfg_t                                    arb_cfg_i,
   input  logic                                        flush_i,
+  input  logic                                        flush_next_i,
 
   // Read engine
   input  logic [INFLIGHT_W:0]                         rec_count_i,
   input  logic                                        freeze_i,
+  input  logic                                        freeze_start_i,
   output logic                                        rec_push_o,
   output egr_rec_t                                    rec_o,
   input  credit_ret_t                                 credit_ret_i,
@@ -322,17 +324,21 @@ module gsw_egr_sched
   // --------------------------------------------------------------------------
   // Credit check, then issue
   // --------------------------------------------------------------------------
-  // Each stage drops its candidate on a freeze or a change of flush, and the
-  // last one also on a VC that went down. Nothing is consumed or issued before
-  // the last stage, so a dropped candidate owes no credits and its queue never
-  // saw it.
+  // The select and check stages drop their candidate on a freeze or a change
+  // of flush, and the check also on a VC that is not ready. The issue stage
+  // is final, so its valid is a register and nothing is consumed or issued
+  // before it. A TLP issued as the flush rises is removed by the read engine.
   logic chk_live;
-  logic issue_live;
+  logic int_port_leaving;
 
-  assign chk_live   = chk_q.valid && !freeze_i && (chk_q.flush == flush_i)
-                   && (chk_q.flush || check_ok);
-  assign issue_live = issue_q.valid && !freeze_i && (issue_q.flush == flush_i)
-                   && (issue_q.flush || fc_limit_i.vc_ready[issue_q.vc]);
+  // The internal TLP source discards its entries one cycle after the port
+  // state changes, so an internal entry is dropped at the check when the
+  // port is about to be flushed, and is never issued as it is discarded.
+  assign int_port_leaving = chk_q.internal && !chk_q.flush && flush_next_i;
+
+  assign chk_live = chk_q.valid && !freeze_i && !freeze_start_i && (chk_q.flush == flush_i)
+                 && !int_port_leaving
+                 && (chk_q.flush || (check_ok && fc_limit_i.vc_ready[chk_q.vc]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,8 +357,11 @@ module gsw_egr_sched
     end
   end
 
-  assign consume = issue_live && !issue_q.flush;
-  assign issuing = issue_live;
+  // The credit gate clears a VC that leaves the ready state, so a TLP issued
+  // in that cycle consumes nothing there and owes no return. The flush that
+  // follows removes it.
+  assign consume = issue_q.valid && !issue_q.flush && fc_limit_i.vc_ready[issue_q.vc];
+  assign issuing = issue_q.valid;
 
   always_comb begin
     issue_o       = '0;
@@ -394,8 +403,9 @@ module gsw_egr_sched
   `GSW_ASSERT(pick_still_present,
               !(pick_q.valid && !freeze_i && (pick_flush_q == flush_i)) || pick_present)
   `GSW_ASSERT(no_issue_when_full, !issuing || (rec_count_i < (INFLIGHT_W + 1)'(MAX_INFLIGHT)))
-  `GSW_ASSERT(no_issue_on_idle_vc, !issuing || issue_q.flush || fc_limit_i.vc_ready[issue_q.vc])
-  `GSW_ASSERT(no_issue_when_frozen, !(freeze_i && (issuing || consume)))
+  `GSW_ASSERT(no_check_on_idle_vc, !chk_live || chk_q.flush || fc_limit_i.vc_ready[chk_q.vc])
+  `GSW_ASSERT(no_advance_when_frozen, !(freeze_i && (pick_live || chk_live)))
+  `GSW_ASSERT(no_issue_after_freeze, !(issuing && $past(freeze_i || freeze_start_i)))
   `GSW_ASSERT(int_clear_only_issued, !int_clear_i || int_issued_q)
 
 endmodule
