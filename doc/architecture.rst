@@ -539,6 +539,11 @@ cycle before its first judgement. The choices below were made for it and hold fo
 * A queue waits for at most one link store answer at a time. The candidate is
   filled before the successor, and a retry is made only for a slot that no
   request or answer covers.
+* A retry is chosen by round robin a cycle before it is requested and held in a
+  register of its own, so the choice never meets the issue in one cycle. An
+  issue that needs a fetch goes first. A retry that went stale meanwhile,
+  because its queue was rewound, is still requested and its answer matches no
+  waiting slot.
 
 1.6.2 Flush and Empty Ports
 ---------------------------

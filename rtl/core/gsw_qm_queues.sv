@@ -153,6 +153,9 @@ module gsw_qm_queues
   /* verilator lint_on UNUSEDSIGNAL */
   logic [QUEUE_W-1:0]  retry_idx;
   logic                retry_valid;
+  logic                retry_take;
+  link_fetch_t         retry_q;
+  queue_idx_t          retry_queue_q;
   logic                fetch_granted;
 
   // A held request stays until it is granted, even when its queue has been
@@ -163,12 +166,19 @@ module gsw_qm_queues
   assign fetch_free    = !fetch_q.valid || fetch_gnt_i;
   assign fetch_o       = fetch_q;
 
+  // A retry is chosen a cycle before it is requested, so the round robin
+  // over the queues and the select of the link address end in a register.
+  // A retry that went stale meanwhile, because its queue was rewound, is
+  // granted and then matches no waiting slot.
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       retry_req[queue] = (state_q[queue] == CAND_FETCH)
-                      && !(fetch_q.valid && (fetch_queue_q == QUEUE_W'(queue)));
+                      && !(fetch_q.valid && (fetch_queue_q == QUEUE_W'(queue)))
+                      && !(retry_q.valid && (retry_queue_q == QUEUE_W'(queue)));
     end
   end
+
+  assign retry_take = retry_valid && (!retry_q.valid || (fetch_free && !issue_needs_fetch));
 
   gsw_rr_arb #(
     .N(NUM_QUEUES)
@@ -176,7 +186,7 @@ module gsw_qm_queues
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .req_i      (retry_req),
-    .advance_i  (fetch_free && !issue_needs_fetch),
+    .advance_i  (retry_take),
     .gnt_o      (retry_gnt),
     .gnt_idx_o  (retry_idx),
     .gnt_valid_o(retry_valid)
@@ -186,6 +196,8 @@ module gsw_qm_queues
     if (!rst_ni) begin
       fetch_q       <= '0;
       fetch_queue_q <= '0;
+      retry_q       <= '0;
+      retry_queue_q <= '0;
       rsp_valid_q   <= 1'b0;
       rsp_queue_q   <= '0;
     end else begin
@@ -200,14 +212,21 @@ module gsw_qm_queues
           fetch_q.src   <= issue_i.src;
           fetch_q.addr  <= issue_idx;
           fetch_queue_q <= issue_queue;
-        end else if (retry_valid) begin
-          fetch_q.valid <= 1'b1;
-          fetch_q.src   <= QUEUE_SRC[retry_idx];
-          fetch_q.addr  <= last_q[retry_idx];
-          fetch_queue_q <= retry_idx;
+        end else if (retry_q.valid) begin
+          fetch_q       <= retry_q;
+          fetch_queue_q <= retry_queue_q;
         end else begin
           fetch_q.valid <= 1'b0;
         end
+      end
+
+      if (retry_take) begin
+        retry_q.valid <= 1'b1;
+        retry_q.src   <= QUEUE_SRC[retry_idx];
+        retry_q.addr  <= last_q[retry_idx];
+        retry_queue_q <= retry_idx;
+      end else if (fetch_free && !issue_needs_fetch) begin
+        retry_q.valid <= 1'b0;
       end
     end
   end
