@@ -346,10 +346,11 @@ destination, egress VC and class (posted, non-posted, completion). There are
 eight sources and nine destinations (seven other ports and the internal
 function). Each queue has a commit head, an issue pointer that runs ahead of
 it, and a tail. The head retires when its TLP's last beat is handed to the
-transmit DLL without nullification, or when it is discarded. A successor
-register per queue holds the entry after the last issued one. It is loaded from
-the link store, or from an enqueue that lands on that entry in the same or a
-later cycle.
+transmit DLL without nullification, or when it is discarded. Two registers per
+queue hold the entry at the issue pointer (the candidate) and the entry after
+it (the successor). Each is loaded from the link store, or directly from an
+enqueue whose entry lands in its position in the same cycle, so an entry
+enqueued behind an in-flight TLP is never lost (1.6.1).
 
 A non-posted request or a completion records at enqueue the number of posted
 requests enqueued before it from the same source to the same destination and
@@ -373,6 +374,11 @@ entry is then held only until the posted requests outstanding at that moment
 have retired, and those never wait for it, so it is delayed but never held for
 good. A candidate whose barrier is met also takes the present retired count as
 its barrier in every cycle in which it waits, so a met candidate stays met.
+The successor is not refreshed and is judged by the same rule once it becomes
+the candidate. The rule is applied in the eligibility of the egress scheduler
+and of the internal drain, in the refresh of the candidate and in the check at
+issue, each time with *R* and *E* read from the registered counts of the same
+cycle.
 
 1.5.1 Broadcast Fence
 ---------------------
@@ -389,11 +395,26 @@ header and hands them to the internal function, and each copy carries its
 port's count as its barrier. The store cannot overflow, because a broadcast
 holds its header entry until the drain has read it.
 
+Each copy also counts as a posted request of port 0 to its port on VC0. The
+enqueue count of port 0 towards every downstream port on VC0 is raised when the
+broadcast is enqueued, after the counts for the store are taken, and the
+retired count is raised when the broadcast settles for the port. A
+non-posted request or a completion from port 0 to port *p* on VC0 that is
+enqueued after the broadcast therefore waits for its copy through its ordering
+barrier. A settle is counted only once the retired count has reached the
+copy's barrier, so that a copy that was discarded or skipped is never counted
+ahead of the posted requests queued before the broadcast. With the 256
+entries of a partition and the eight entries of the settle table, the enqueue
+count is at most 264 ahead of the retired count.
+
 A posted request from port 0 records at enqueue, in the barrier field that a
 posted request does not otherwise use, the number of copied broadcasts that
 port 0 enqueued before it. Each port counts the broadcasts settled for it. The
 candidate of port 0's VC0 posted queue to port *p* is shown to the scheduler
-only while that count has reached its tag.
+only while its tag is met, judged as a barrier (1.5) with the settled count in
+place of the retired count and the number of copied broadcasts enqueued in
+place of the enqueue count. The compare therefore holds across the wrap of the
+12-bit counts.
 
 A broadcast that leaves the drain, handed on or discarded, takes one of eight
 entries of a settle table. The entry is settled for port *p* when the
@@ -432,6 +453,14 @@ the writes before it, and the writes that the fence holds wait only for the
 copy, so the two never wait on each other for credits. A port that leaves
 DL_Active flushes both.
 
+The internal TLP source discards its entries, copies and completions, at the
+same edge at which the flush register of the port is set. The check stage of
+the scheduler therefore drops an entry of the internal TLP source when the
+port state that sets the flush register at the next edge is not DL_Active, or
+the port is contained, and such an entry is never issued in the cycle in which
+it is discarded. It is counted once, by the internal TLP source, and its queue
+is popped once.
+
 Assertions check that a fenced candidate is issued only while its fence is
 open, that an open fence stays open, that the control slice queues copies only
 for a broadcast waiting in the table and only to ports in DL_Active, and that
@@ -463,39 +492,227 @@ because the engine's data FIFO may be empty at that point.
 1.6.1 Issue Pipeline
 --------------------
 
-A TLP passes four registered stages from arbitration to issue, listed below,
-so that no path runs from the candidate select to the credit counters or from
-the credit check to the queue manager.
+Every queue keeps the entry at its issue pointer and the entry after it in
+registers, so that an issue reads only registers and never waits for the link
+store. The first is the candidate, which the scheduler sees, and the second is
+the successor. When a queue issues, its successor becomes its candidate, and the
+link store read that refills the successor is made in the next cycle. An
+enqueue whose entry lands in one of the two positions is written into that
+register directly.
 
-======== ====================================================================
-Stage    Work
-======== ====================================================================
-Pick     VC, source and class arbitration on the registered eligibility
-Select   Candidate of the picked queue read from the queue manager
-Check    Partner credits checked against Credits Consumed
-Issue    Issue to the queue manager, record to the read engine and the
-         update of Credits Consumed
-======== ====================================================================
+The registers of one queue in the queue manager are listed below.
+
+=================== ===========================================================
+Register            Contents
+=================== ===========================================================
+``count``           Entries between the commit head and the tail
+``issued``          Entries issued and not retired, 0 to 8
+``tail``            Header index of the last entry
+``cand``            Entry at the issue pointer: header index, class, data
+                    credits, barrier, RO, IDO and order ID
+``cand_state``      EMPTY (no such entry), FETCH (read from the link store in
+                    progress) or FULL
+``succ``            Entry after the candidate, with the same fields
+``succ_state``      EMPTY, FETCH or FULL
+``last``            Header index of the last issued entry, whose link a
+                    candidate in FETCH reads
+``more``            At least one entry follows the successor, and its link is
+                    written
+=================== ===========================================================
+
+``more`` is registered from the next values of ``count`` and ``issued``, so an
+entry enqueued in cycle *n* counts from *n* + 1. A link written in cycle *n* can
+be read from *n* + 1, so a fetch never reads a link that is not yet written.
+Each engine has one fetch request register and reads the link store of the
+entry before the position it fills. A fetch is granted by the partition's read
+port, shared by the eight egress engines and the internal drain, and its answer
+is written into the queue in the cycle after the grant.
+
+A TLP passes the stages below. Each stage is a register, and every stage but
+the last can drop its TLP.
+
+============= ======= ===============================================================
+Stage         Cycle   Work
+============= ======= ===============================================================
+Eligibility   *n* − 1 Eligibility of every queue registered from its candidate, the
+                      ordering counts and the credits available
+Pick          *n*     VC, source and class arbitration on the registered eligibility
+Select        *n* + 1 Candidate of the picked queue read from the queue manager.
+                      Dropped on a freeze or a change of flush
+Check         *n* + 2 Partner credits checked against Credits Consumed. Dropped on a
+                      freeze, including one decided in this cycle, a change of
+                      flush, a VC that is not ready, or an entry of the internal
+                      TLP source whose port is being flushed (1.6.2). The result
+                      is the registered valid of the issue stage
+Issue         *n* + 3 Issue to the queue manager, push to the read engine and update
+                      of Credits Consumed. Never dropped
+============= ======= ===============================================================
 
 The check adds the credits of the TLP in the issue stage when it has the same
 VC and type, because that TLP updates the counters only at the end of the
-cycle. A credit return in the check cycle is seen a cycle later, which only
-delays a send. A TLP leaves the pipeline unsent when the read engine freezes
-for a rewind, when the flush state of the port changes, or, in the issue stage,
-when its VC is no longer ready. Nothing is consumed or issued before the issue
-stage, so such a TLP owes no credits and its queue never saw it.
+cycle. A credit return in the check cycle is seen a cycle later. A queue leaves
+the arbitration while it has a TLP in the pick, select, check or issue stage.
+A pick is made only while the records of the read engine in use, plus the TLPs
+in the pick, select, check and issue stages, are fewer than eight, so the final
+issue stage always finds a free record.
+Because the issue stage is never dropped, its valid is a register with no
+logic after it, and a TLP that reaches it is issued even in the cycle in which
+the read engine decides an underrun or its VC leaves the ready state. Such a
+TLP is removed by the walk or under the flush rule.
 
-A queue leaves the arbitration while it has a TLP in one of the stages, because
-its candidate changes only after the issue. The issue pipeline therefore
-issues one TLP a cycle from different queues, and one queue issues at most
-once in seven cycles, including the successor fetch from the link store. At
-0.547 beats a cycle a single queue keeps its egress busy with TLPs of four or
-more beats. Retires and rewinds reach the queue manager one cycle after the
-read engine decides them, in order, and the freeze after a rewind covers that
-cycle. Credit returns reach the credit gate one cycle after the read engine
-decides them, which only delays a send. The internal completer's drain issues
-to the queue manager one cycle after its pick and keeps that queue out of its
-own arbitration until then.
+The effect of an issue in cycle *n* on the queue is given below. The candidate
+is always FULL when the queue issues.
+
+========================== ======================= ======================= ===================================
+Successor in *n*           Candidate from *n* + 1  Successor from *n* + 1  Link store
+========================== ======================= ======================= ===================================
+FULL, ``more`` set         old successor           FETCH                   Request registered in *n*, read in
+                                                                           *n* + 1, successor FULL from *n* + 3
+FULL, ``more`` clear       old successor           EMPTY, or the entry     None
+                                                   enqueued in *n*
+FETCH                      FETCH                   EMPTY                   The read in progress fills the
+                                                                           candidate. The successor is fetched
+                                                                           once the candidate is FULL
+FETCH, answer in *n*       FULL with the answer    EMPTY                   The successor is fetched from
+                                                                           *n* + 1
+EMPTY                      EMPTY, or the entry     EMPTY                   None
+                           enqueued in *n*
+========================== ======================= ======================= ===================================
+
+An enqueue into a queue in cycle *n* writes the link of the previous tail
+whenever ``count`` is not zero, including when the previous tail is in flight,
+because a rewind reads it. The new entry is placed as below, taking the
+positions after any issue or rewind of the same cycle.
+
+=================================================== ===============================
+Queue when the entry arrives                        Entry goes to
+=================================================== ===============================
+Empty                                               Candidate, FULL from *n* + 1
+Every entry issued (one or more in flight)          Candidate, FULL from *n* + 1
+Candidate FULL or FETCH, nothing after it           Successor, FULL from *n* + 1
+Candidate and successor present                     Link store only
+=================================================== ===============================
+
+The bypasses make the successor follow the queue in every case. An enqueue
+onto a queue whose only entry is in flight fills the candidate and also links
+the in-flight entry to it. An enqueue in the cycle in which the queue's last
+unissued entry issues fills the new candidate. An enqueue in the cycle in
+which the candidate issues and the successor is the last entry fills the new
+successor. An answer from the link store is written into the slot that waits
+for the entry it names (the one after the entry whose link was read) and is
+dropped when no slot waits for that entry, which is the case after a rewind.
+The answer is matched against the slots as the issue, rewind and enqueue of
+the same cycle leave them. An answer for the successor in the cycle in which
+the queue issues therefore fills the new candidate, and an answer in the
+cycle of a rewind is dropped unless it names the entry after the head.
+An answer that arrives after a rewind and names the entry that a slot now
+waits for is taken, because a link never changes while its entry is queued.
+
+Retires and rewinds reach the queue manager one cycle after the read engine
+decides them, in order. Their effect is given below.
+
+========================================== ====================================================
+Event in cycle *n*                         Effect
+========================================== ====================================================
+Retire                                     ``count`` and ``issued`` fall by one. The
+                                           candidate and successor are unchanged. A retire
+                                           and an issue of one queue in one cycle are
+                                           independent
+Rewind, naming the head entry              Candidate FULL with the head from *n* + 1,
+                                           ``issued`` zero whatever a retire of *n* does.
+                                           Successor FETCH when ``count`` after the
+                                           retires of *n* is 2 or more, read from the head's
+                                           link, otherwise EMPTY. An enqueue in *n* of the
+                                           entry after the head fills the successor
+Underrun decided by the read engine        Freeze from *n*. The pick, select and check stages
+                                           are emptied. The TLP in the issue stage is issued
+                                           and pushed, and belongs to the walk, which drops it
+                                           and returns its credits
+========================================== ====================================================
+
+The read engine sends one rewind a cycle, one for each queue with a TLP issued
+and not retired, naming the queue's head entry. The rewind carries the head's
+fields (class, data credits, barrier, RO, IDO and order ID) from the record
+that the read engine keeps for it, as they were at its issue, because the
+link store entry that held them may already have been reused. A retire and a
+rewind of one queue can meet in one cycle, since the engine decides the
+retire of one TLP and the underrun of the next together. The rewind then
+takes the count after the retire, so a successor is never fetched from the
+link of the tail. The freeze holds from the
+decision through the cycle in which the last rewind reaches the queue manager,
+and picks resume in the cycle after, so a rewind never meets an issue and every
+select reads a rewound candidate. The first pick after the freeze may use an eligibility registered before
+the rewind. That is harmless, because a rewound candidate is FULL and its
+barrier is never later than that of the entry it replaces.
+
+The scheduler issues one TLP a cycle from different queues. One queue issues at
+most once in five cycles (issue in *n*, new candidate from *n* + 1, registered
+eligibility in *n* + 2, pick, select and check, issue in *n* + 5). The successor
+fetch lies outside this loop and is FULL by *n* + 3 when its grant is
+immediate, two cycles before the queue can issue again. At 0.547 beats a cycle
+a single queue therefore keeps its egress busy with TLPs of three or more beats
+(a 64-byte write takes 5.5 cycles of link time). Two-beat TLPs from one queue
+fill 73% of the link, and TLPs from several queues fill it completely.
+
+Under permutation writes of 256 bytes every egress is fed by one queue. A TLP
+takes 9 beats, 16.5 cycles of link time, against one issue every five cycles
+that the queue can give. The first beat of an issued TLP leaves about 12 cycles
+after its issue (header and cell reads, realignment and the transmit DLL), and
+the read engine holds four to eight issued TLPs, so the next TLP is ready
+before the current one ends and only underruns cost beats. Each issue takes one
+link store read. In steady traffic the reads of a partition follow the rate at
+which its ingress enqueues (at most one TLP a beat, 0.547 a cycle), so one read
+port serves the eight engines and the drain when all eight ports write and
+read at once, and the 97% target is limited by underruns, as before the
+prefetch. A backlog can exceed this while it drains. When seven egress ports
+each issue from their own queue of one partition once in five cycles, the
+partition's read port needs 1.4 reads a cycle, so each of these queues issues
+about once in seven cycles and 64-byte writes then keep each link about 79%
+busy until the backlog is gone. The read port arbiter is round robin, so every
+answer returns within nine cycles, well before the entry it names can retire
+and be reused. Each engine has one fetch request register, so a grant delayed
+by contention also delays the fetches of the engine's other queues.
+
+The cycles of two issues from one queue that holds entries A, B, C and D,
+all enqueued earlier, are given below for an immediate grant.
+
+======== ============================================= ============ ============
+Cycle    Event                                         Candidate    Successor
+======== ============================================= ============ ============
+*n*      A issued, fetch request for C registered      A            B
+*n* + 1  Link of B read. Eligibility of B registered   B            FETCH
+*n* + 2  Answer C written. B picked                    B            FETCH
+*n* + 3  B selected                                    B            C
+*n* + 4  B checked                                     B            C
+*n* + 5  B issued, fetch request for D registered      B            C
+*n* + 6                                                C            FETCH
+======== ============================================= ============ ============
+
+An enqueue onto an empty queue in cycle *e* gives a FULL candidate in *e* + 1
+and an issue in *e* + 5 at the earliest, as before the prefetch. The zero-load
+latency budget of 1.2 is therefore unchanged, with 45 cycles measured against
+48.
+
+The issue-pipeline model (7.2) checks these rules. It found that the
+successor must be filled by an enqueue in the cycle of an issue as well as
+after it, that the walk must include the TLP issued in the cycle of the
+underrun, and that the posted enqueue count used for the barrier may be one
+cycle old but no older, because the entry itself may have been enqueued in the
+cycle before its first judgement. The choices below were made for it and hold for the RTL.
+
+* The issue stage is final, so the freeze and the flush change act on the
+  select and check stages only, and the walk takes the TLP issued in the cycle
+  of the underrun.
+* A fetch answer is matched by the entry it names, not by the request that
+  asked for it, so a rewind need not cancel a fetch in progress.
+* A queue waits for at most one link store answer at a time. The candidate is
+  filled before the successor, and a retry is made only for a slot that no
+  request or answer covers.
+* A retry is chosen by round robin a cycle before it is requested and held in a
+  register of its own, so the choice never meets the issue in one cycle. An
+  issue that needs a fetch goes first. A retry that went stale meanwhile,
+  because its queue was rewound, is still requested and its answer matches no
+  waiting slot.
 
 1.6.2 Flush and Empty Ports
 ---------------------------
@@ -508,6 +725,46 @@ its complete list. A good non-posted request goes to the internal completer
 completions are dropped and counted, and TLPs whose ingress failed are
 discarded. TLPs routed to the port later, from any ingress or the internal TLP
 source, are handled the same way until the port is in DL_Active again.
+
+The flush state of each port is one register in the buffer-and-queue slice,
+set from the port's DL state and its containment flag, and every egress unit
+reads that register and nothing else. It changes one cycle after the port state.
+Each TLP in the scheduler carries the flush state of its pick, and no pick is
+made while the registered eligibility was formed under the other state. The
+select and
+check stages drop a TLP whose state differs from the register, and the issue
+stage, which is never dropped, issues in the state that the check saw in the
+cycle before. The read engine removes a record when its own state is flushed
+or when the register is set. The cases of a flush change against an issue are
+given below.
+
+=================== =================== ==================================================
+Register at check   Register at issue   TLP issued in that cycle
+=================== =================== ==================================================
+Clear               Clear               Credits consumed, sent
+Clear               Set                 Credits consumed, removed by the read engine under
+                                        the flush rule
+Set                 Set                 No credit check or consume, removed
+Set                 Clear               No credit check or consume, removed by its own
+                                        state although the port is in DL_Active
+=================== =================== ==================================================
+
+The lag has the consequences below for containment.
+
+* A TLP issued in the cycle in which the port state changes, or in the cycle
+  after, consumes credits of a link that is no longer used. The port holds its DL inactive from the trigger, so
+  the TLP is never transmitted, and the credit gate is initialized again with
+  the link.
+* A TLP in the scheduler stages is still an entry of its queue, so
+  ``port_empty_o`` cannot be asserted while one is there.
+* Whether a TLP is flushed is decided by the state seen at its check. A TLP
+  routed to the port while it is in DL_Init is flushed if it reaches the issue
+  stage by the cycle in which the register clears, and is otherwise sent on the
+  new link. The ordering rules hold among the TLPs that are sent.
+* An entry of the internal TLP source is dropped at the check when the port
+  state of that cycle would set the register, because the internal TLP source
+  discards it at the same edge (1.5.1). This is the only use of the port state
+  before the register.
 
 ``port_empty_o[p]`` is asserted when nothing is held for egress port *p*: no
 descriptor between its arrival and its enqueue at any ingress, no entry in any

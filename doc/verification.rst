@@ -399,10 +399,12 @@ formal.buf_free_b13   0 and 13 of 512 rows,    cell is in exactly one of the fre
                       2 return ports           prefetched row, the spare row and the held
                                                cells, so free plus held is the whole bank
 formal.qm_order,      ``gsw_qm_order``, full   While a posted request is outstanding, a     smtbmc yices,    Full
-formal.qm_order_ds    size, queues (0, 8, VC1) later request or completion of the same      k-induction 1
-                      and (5, 2, VC0)          source, destination and VC never finds its
-                                               barrier met, and ID-based Ordering never
-                                               lets it pass a request with its own ID
+formal.qm_order_ds,   size, queues (0, 8, VC1) later request or completion of the same      k-induction 1
+formal.qm_order_copy  (5, 2, VC0) and          source, destination and VC never finds its
+                      (0, 3, VC0)              barrier met, and ID-based Ordering never
+                                               lets it pass a request with its own ID. On
+                                               (0, 3, VC0) broadcast copies count as
+                                               posted requests
 formal.qm_barrier     ``gsw_qm``, full size,   A waiting request or completion candidate    smtbmc yices,    Full,
                       queues (3, 6, VC0)       whose barrier is met is still met in the     k-induction 2    fails on
                                                next cycle. A request that becomes its                        the present
@@ -414,28 +416,7 @@ formal.replay         ``gsw_replay``, full     A purge moves the head to the end
                       unacknowledged           and head pointers and the room follow a
                                                reference store, and the end index holds
                                                the end of every stored TLP
-===================== ======================== ============================================ ================ ==========
-
-The banks of the free list and the queues of the ordering counts are copies of
-one generate body, so two of each are proved.
-
-In formal.qm_barrier a barrier is judged against the retired and the enqueue
-counts, as :doc:`architecture` 1.5 specifies. The proof watches one engine of
-the whole queue manager and follows a request only while it stays the
-candidate it became at its enqueue. The link store's read data and grants are
-left free, so the other engines drop out and a fetched entry may hold any
-value. The refresh of the present RTL fails the first property, as the known
-issues state, while the second holds. In simulation the first property is
-checked for every request and completion queue of every engine, and the second
-for a queue picked at random each time the tracked requests are gone.
-
-formal.replay compares the store with a reference that keeps the end of each
-stored TLP by sequence number. Its window of three unacknowledged TLPs is what
-keeps the proof small. The pointers never read the replay RAM or the
-realigner, so the RAM's read data and the replay busy flag are left free. In
-simulation the same properties run with the window open to 4,095 TLPs on the
-store of every port, and the index is checked for the two oldest stored TLPs.
-
+===================== ======================== ============================================ ================ ===
 The proofs assume the interface rules below, which the bound properties assert
 in simulation.
 
@@ -450,7 +431,9 @@ Unit             Rule
 ``gsw_buf_free`` Only the row offered in the cycle before is taken. Only a held cell is returned,
                  and at most once a cycle.
 ``gsw_qm_order`` A posted removal follows its enqueue and removals of a queue keep its order. A
-                 source has at most 256 posted requests outstanding to one destination and VC.
+                 source has at most 256 posted requests outstanding to one destination and VC,
+                 and port 0 at most 264 with the copies of broadcasts to a downstream port. A
+                 copy settles only with a posted request of port 0 to its port outstanding.
 ``gsw_qm``       As for ``gsw_qm_order``.
 ``gsw_replay``   Beats come as whole TLPs of the stored length given at the start (4 to 134 DWs),
                  numbered in order from 0 after a flush. A TLP starts only with room for it and

@@ -101,6 +101,7 @@ module gsw_core
   fin_state_t     [NUM_ENGINES-1:0] fin_state;
   logic           [NUM_ENGINES-1:0] queues_empty;
   order_cnt_t     [NUM_PORTS-1:0]   fence_cnt;
+  logic           [NUM_PORTS-1:0]   settle;
   order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       enq_cnt;
   order_cnt_t     [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       ret_cnt;
   logic           [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0]       id_uniform;
@@ -117,6 +118,7 @@ module gsw_core
     .rewind_i    (rewind),
     .posted_ret_i(posted_ret),
     .fence_cnt_i (fence_cnt),
+    .settle_i    (settle),
     .fin_query_i (fin_query),
     .fin_state_o (fin_state),
     .queues_empty_o(queues_empty),
@@ -128,6 +130,7 @@ module gsw_core
 
   // Counts seen by each engine, indexed by source and VC
   order_cnt_t [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0]       engine_ret_cnt;
+  order_cnt_t [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0]       engine_enq_cnt;
   logic       [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0]       engine_id_uniform;
   logic       [NUM_ENGINES-1:0][NUM_PORTS-1:0][NUM_VCS-1:0][15:0] engine_id_value;
 
@@ -136,6 +139,7 @@ module gsw_core
       for (int src = 0; src < NUM_PORTS; src++) begin
         for (int vc = 0; vc < NUM_VCS; vc++) begin
           engine_ret_cnt[engine][src][vc]    = ret_cnt[src][engine][vc];
+          engine_enq_cnt[engine][src][vc]    = enq_cnt[src][engine][vc];
           engine_id_uniform[engine][src][vc] = id_uniform[src][engine][vc];
           engine_id_value[engine][src][vc]   = id_value[src][engine][vc];
         end
@@ -149,18 +153,23 @@ module gsw_core
   handoff_t [NUM_PORTS-1:0] handoff;
   logic     [NUM_PORTS-1:0] handoff_ready;
   logic     [NUM_PORTS-1:0] flush_q;
+  logic     [NUM_PORTS-1:0] flush_next;
   logic     [NUM_PORTS-1:0] contained_q;
   logic     [NUM_PORTS-1:0] engine_idle;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      flush_next[port] = (port_status_i[port].dl_state != DL_ACTIVE) || port_contained_i[port];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_q     <= '1;
       contained_q <= '0;
     end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        flush_q[port]     <= (port_status_i[port].dl_state != DL_ACTIVE) || port_contained_i[port];
-        contained_q[port] <= port_contained_i[port];
-      end
+      flush_q     <= flush_next;
+      contained_q <= port_contained_i;
     end
   end
 
@@ -169,6 +178,7 @@ module gsw_core
     egr_rec_t            rec;
     logic [INFLIGHT_W:0] rec_count;
     logic                freeze;
+    logic                freeze_start;
     credit_ret_t         credit_ret;
     logic                int_clear;
     logic [5:0]          credit_stall;
@@ -182,6 +192,7 @@ module gsw_core
       .rst_ni        (rst_ni),
       .cand_i        (cand[port]),
       .ret_cnt_i     (engine_ret_cnt[port]),
+      .enq_cnt_i     (engine_enq_cnt[port]),
       .id_uniform_i  (engine_id_uniform[port]),
       .id_value_i    (engine_id_value[port]),
       .issue_o       (issue[port]),
@@ -190,8 +201,10 @@ module gsw_core
       .fc_limit_i    (fc_limit_i[port]),
       .arb_cfg_i     (arb_cfg_i[port]),
       .flush_i       (flush_q[port]),
+      .flush_next_i  (flush_next[port]),
       .rec_count_i   (rec_count),
       .freeze_i      (freeze),
+      .freeze_start_i(freeze_start),
       .rec_push_o    (rec_push),
       .rec_o         (rec),
       .credit_ret_i  (credit_ret),
@@ -205,6 +218,7 @@ module gsw_core
       .rec_i          (rec),
       .rec_count_o    (rec_count),
       .freeze_o       (freeze),
+      .freeze_start_o (freeze_start),
       .credit_ret_o   (credit_ret),
       .int_clear_o    (int_clear),
       .retire_o       (retire[port]),
@@ -313,10 +327,12 @@ module gsw_core
   localparam int unsigned DRAIN = NUM_PORTS;
 
   order_cnt_t [NUM_PORTS-1:0] up_posted_cnt;
+  order_cnt_t [NUM_PORTS-1:0] up_retired_cnt;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      up_posted_cnt[port] = enq_cnt[UPSTREAM_PORT][port][0];
+      up_posted_cnt[port]  = enq_cnt[UPSTREAM_PORT][port][0];
+      up_retired_cnt[port] = ret_cnt[UPSTREAM_PORT][port][0];
     end
   end
 
@@ -325,9 +341,11 @@ module gsw_core
     .rst_ni         (rst_ni),
     .cand_i         (cand[DRAIN]),
     .ret_cnt_i      (engine_ret_cnt[DRAIN]),
+    .enq_cnt_i      (engine_enq_cnt[DRAIN]),
     .id_uniform_i   (engine_id_uniform[DRAIN]),
     .id_value_i     (engine_id_value[DRAIN]),
-    .up_posted_cnt_i(up_posted_cnt),
+    .up_posted_cnt_i (up_posted_cnt),
+    .up_retired_cnt_i(up_retired_cnt),
     .up_enq_i       (enq[UPSTREAM_PORT]),
     .issue_o        (issue[DRAIN]),
     .retire_o       (retire[DRAIN]),
@@ -346,7 +364,8 @@ module gsw_core
     .int_tx_i       (int_tx_i),
     .port_status_i  (port_status_i),
     .int_tx_pop_i   (int_tx_pop_o),
-    .fence_cnt_o    (fence_cnt)
+    .fence_cnt_o    (fence_cnt),
+    .settle_o       (settle)
   );
 
   // The drain reads headers only and walks lists to free them

@@ -18,6 +18,7 @@ module gsw_egr_sched
   // Queue candidates and ordering counts towards this port
   input  qm_cand_array_t                              cand_i,
   input  order_cnt_t [NUM_PORTS-1:0][NUM_VCS-1:0]     ret_cnt_i,
+  input  order_cnt_t [NUM_PORTS-1:0][NUM_VCS-1:0]     enq_cnt_i,
   input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]     id_uniform_i,
   input  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][15:0] id_value_i,
   output qm_sel_t                                     issue_o,
@@ -32,10 +33,12 @@ module gsw_egr_sched
   input  fc_limit_t                                   fc_limit_i,
   input  arb_cfg_t                                    arb_cfg_i,
   input  logic                                        flush_i,
+  input  logic                                        flush_next_i,
 
   // Read engine
   input  logic [INFLIGHT_W:0]                         rec_count_i,
   input  logic                                        freeze_i,
+  input  logic                                        freeze_start_i,
   output logic                                        rec_push_o,
   output egr_rec_t                                    rec_o,
   input  credit_ret_t                                 credit_ret_i,
@@ -96,11 +99,13 @@ module gsw_egr_sched
   qm_entry_t int_entry;
   logic      int_present;
   logic      int_barrier_ok;
-  order_cnt_t int_gap;
 
-  assign int_present = int_tx_i.valid && !int_issued_q;
-  assign int_gap     = ret_cnt_i[UPSTREAM_PORT][int_tx_i.desc.egr_vc] - int_tx_i.barrier;
-  assign int_barrier_ok = !int_tx_i.barrier_valid || !int_gap[ORDER_CNT_W-1];
+  // A broadcast copy waits for port 0's posted requests queued before it
+  assign int_present    = int_tx_i.valid && !int_issued_q;
+  assign int_barrier_ok = !int_tx_i.barrier_valid
+                       || !barrier_unmet(int_tx_i.barrier,
+                                         ret_cnt_i[UPSTREAM_PORT][int_tx_i.desc.egr_vc],
+                                         enq_cnt_i[UPSTREAM_PORT][int_tx_i.desc.egr_vc]);
 
   always_comb begin
     int_entry              = '0;
@@ -139,7 +144,6 @@ module gsw_egr_sched
           port_id_t    src_at;
           vc_id_t      vc_at;
           tlp_class_e  cls_at;
-          order_cnt_t  gap;
           tlp_credit_t need;
 
           src_at     = PORT_W'(slot);
@@ -158,12 +162,8 @@ module gsw_egr_sched
             need     = int_tx_i.desc.data_credits;
           end else begin
             present  = cand_i[slot][vc][cls].valid;
-            gap      = ret_cnt_i[slot][vc] - cand_i[slot][vc][cls].entry.barrier;
-            order_ok = (cls == int'(CLASS_P))
-                    || ((cls == int'(CLASS_CPL)) && cand_i[slot][vc][cls].entry.relaxed)
-                    || !gap[ORDER_CNT_W-1]
-                    || (cand_i[slot][vc][cls].entry.id_ordered && id_uniform_i[slot][vc]
-                        && (id_value_i[slot][vc] != cand_i[slot][vc][cls].entry.order_id));
+            order_ok = order_met(cand_i[slot][vc][cls].entry, cls_at, ret_cnt_i[slot][vc],
+                                 enq_cnt_i[slot][vc], id_uniform_i[slot][vc], id_value_i[slot][vc]);
             need     = cand_i[slot][vc][cls].entry.data_credits;
           end
           credit_ok = hdr_avail[vc][cls] && (data_avail[vc][cls] >= (TLP_CREDIT_W + 1)'(need));
@@ -324,17 +324,21 @@ module gsw_egr_sched
   // --------------------------------------------------------------------------
   // Credit check, then issue
   // --------------------------------------------------------------------------
-  // Each stage drops its candidate on a freeze or a change of flush, and the
-  // last one also on a VC that went down. Nothing is consumed or issued before
-  // the last stage, so a dropped candidate owes no credits and its queue never
-  // saw it.
+  // The select and check stages drop their candidate on a freeze or a change
+  // of flush, and the check also on a VC that is not ready. The issue stage
+  // is final, so its valid is a register and nothing is consumed or issued
+  // before it. A TLP issued as the flush rises is removed by the read engine.
   logic chk_live;
-  logic issue_live;
+  logic int_port_leaving;
 
-  assign chk_live   = chk_q.valid && !freeze_i && (chk_q.flush == flush_i)
-                   && (chk_q.flush || check_ok);
-  assign issue_live = issue_q.valid && !freeze_i && (issue_q.flush == flush_i)
-                   && (issue_q.flush || fc_limit_i.vc_ready[issue_q.vc]);
+  // The internal TLP source discards its entries one cycle after the port
+  // state changes, so an internal entry is dropped at the check when the
+  // port is about to be flushed, and is never issued as it is discarded.
+  assign int_port_leaving = chk_q.internal && !chk_q.flush && flush_next_i;
+
+  assign chk_live = chk_q.valid && !freeze_i && !freeze_start_i && (chk_q.flush == flush_i)
+                 && !int_port_leaving
+                 && (chk_q.flush || (check_ok && fc_limit_i.vc_ready[chk_q.vc]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,8 +357,11 @@ module gsw_egr_sched
     end
   end
 
-  assign consume = issue_live && !issue_q.flush;
-  assign issuing = issue_live;
+  // The credit gate clears a VC that leaves the ready state, so a TLP issued
+  // in that cycle consumes nothing there and owes no return. The flush that
+  // follows removes it.
+  assign consume = issue_q.valid && !issue_q.flush && fc_limit_i.vc_ready[issue_q.vc];
+  assign issuing = issue_q.valid;
 
   always_comb begin
     issue_o       = '0;
@@ -385,20 +392,20 @@ module gsw_egr_sched
   end
 
   // Ordering barrier holds for every request or completion that issues
-  order_cnt_t issue_gap;
-
-  assign issue_gap = ret_cnt_i[issue_q.src][issue_q.vc] - issue_q.entry.barrier;
-
   `GSW_ASSERT(barrier_met_at_issue,
               !(issuing && !issue_q.flush && !issue_q.internal && (issue_q.cls != CLASS_P)
                 && !((issue_q.cls == CLASS_CPL) && issue_q.entry.relaxed)
                 && !issue_q.entry.id_ordered)
-              || !issue_gap[ORDER_CNT_W-1])
+              || !barrier_unmet(issue_q.entry.barrier, ret_cnt_i[issue_q.src][issue_q.vc],
+                                enq_cnt_i[issue_q.src][issue_q.vc]))
+  `GSW_ASSERT(copy_barrier_met_at_issue,
+              !(issuing && !issue_q.flush && issue_q.internal) || int_barrier_ok)
   `GSW_ASSERT(pick_still_present,
               !(pick_q.valid && !freeze_i && (pick_flush_q == flush_i)) || pick_present)
   `GSW_ASSERT(no_issue_when_full, !issuing || (rec_count_i < (INFLIGHT_W + 1)'(MAX_INFLIGHT)))
-  `GSW_ASSERT(no_issue_on_idle_vc, !issuing || issue_q.flush || fc_limit_i.vc_ready[issue_q.vc])
-  `GSW_ASSERT(no_issue_when_frozen, !(freeze_i && (issuing || consume)))
+  `GSW_ASSERT(no_check_on_idle_vc, !chk_live || chk_q.flush || fc_limit_i.vc_ready[chk_q.vc])
+  `GSW_ASSERT(no_advance_when_frozen, !(freeze_i && (pick_live || chk_live)))
+  `GSW_ASSERT(no_issue_after_freeze, !(issuing && $past(freeze_i || freeze_start_i)))
   `GSW_ASSERT(int_clear_only_issued, !int_clear_i || int_issued_q)
 
 endmodule

@@ -30,12 +30,15 @@ module gsw_qm_queues
   input  qm_sel_t                         retire_i,
   input  qm_rewind_t                      rewind_i,
 
-  // Posted requests retired towards this engine, per source and VC
+  // Posted requests retired and enqueued towards this engine, per source and VC
   input  order_cnt_t  [NUM_PORTS-1:0][NUM_VCS-1:0] ret_cnt_i,
+  input  order_cnt_t  [NUM_PORTS-1:0][NUM_VCS-1:0] enq_cnt_i,
 
-  // Broadcasts settled for this port, which open port 0's posted queue
+  // Broadcasts settled for this port and copied broadcasts enqueued, which
+  // open port 0's posted queue
   /* verilator lint_off UNUSEDSIGNAL */
   input  order_cnt_t                      fence_cnt_i,  // unused by port 0 and the drain
+  input  order_cnt_t                      bcast_cnt_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // No entry in any queue of this engine
@@ -118,16 +121,21 @@ module gsw_qm_queues
   // Scheduler events
   // --------------------------------------------------------------------------
   queue_idx_t issue_queue;
-  queue_idx_t retire_queue;
-  queue_idx_t rewind_queue;
   logic       issue_needs_fetch;
 
-  assign issue_queue  = queue_of(issue_i.src, issue_i.vc, issue_i.cls);
-  assign retire_queue = queue_of(retire_i.src, retire_i.vc, retire_i.cls);
-  assign rewind_queue = queue_of(rewind_i.src, rewind_i.vc, rewind_i.cls);
+  assign issue_queue = queue_of(issue_i.src, issue_i.vc, issue_i.cls);
 
   // Formed from the per-queue compares, not from a wide select of the counts
   logic [NUM_QUEUES-1:0] issue_follows;
+  hdr_idx_t [NUM_QUEUES-1:0] issue_idx_hit;
+  hdr_idx_t              issue_idx;
+
+  always_comb begin
+    issue_idx = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      issue_idx = issue_idx | issue_idx_hit[queue];
+    end
+  end
 
   assign issue_needs_fetch = |issue_follows;
 
@@ -145,6 +153,9 @@ module gsw_qm_queues
   /* verilator lint_on UNUSEDSIGNAL */
   logic [QUEUE_W-1:0]  retry_idx;
   logic                retry_valid;
+  logic                retry_take;
+  link_fetch_t         retry_q;
+  queue_idx_t          retry_queue_q;
   logic                fetch_granted;
 
   // A held request stays until it is granted, even when its queue has been
@@ -155,12 +166,19 @@ module gsw_qm_queues
   assign fetch_free    = !fetch_q.valid || fetch_gnt_i;
   assign fetch_o       = fetch_q;
 
+  // A retry is chosen a cycle before it is requested, so the round robin
+  // over the queues and the select of the link address end in a register.
+  // A retry that went stale meanwhile, because its queue was rewound, is
+  // granted and then matches no waiting slot.
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       retry_req[queue] = (state_q[queue] == CAND_FETCH)
-                      && !(fetch_q.valid && (fetch_queue_q == QUEUE_W'(queue)));
+                      && !(fetch_q.valid && (fetch_queue_q == QUEUE_W'(queue)))
+                      && !(retry_q.valid && (retry_queue_q == QUEUE_W'(queue)));
     end
   end
+
+  assign retry_take = retry_valid && (!retry_q.valid || (fetch_free && !issue_needs_fetch));
 
   gsw_rr_arb #(
     .N(NUM_QUEUES)
@@ -168,7 +186,7 @@ module gsw_qm_queues
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .req_i      (retry_req),
-    .advance_i  (fetch_free && !issue_needs_fetch),
+    .advance_i  (retry_take),
     .gnt_o      (retry_gnt),
     .gnt_idx_o  (retry_idx),
     .gnt_valid_o(retry_valid)
@@ -178,6 +196,8 @@ module gsw_qm_queues
     if (!rst_ni) begin
       fetch_q       <= '0;
       fetch_queue_q <= '0;
+      retry_q       <= '0;
+      retry_queue_q <= '0;
       rsp_valid_q   <= 1'b0;
       rsp_queue_q   <= '0;
     end else begin
@@ -190,16 +210,23 @@ module gsw_qm_queues
         if (issue_needs_fetch) begin
           fetch_q.valid <= 1'b1;
           fetch_q.src   <= issue_i.src;
-          fetch_q.addr  <= cand_q[issue_queue].idx;
+          fetch_q.addr  <= issue_idx;
           fetch_queue_q <= issue_queue;
-        end else if (retry_valid) begin
-          fetch_q.valid <= 1'b1;
-          fetch_q.src   <= QUEUE_SRC[retry_idx];
-          fetch_q.addr  <= last_q[retry_idx];
-          fetch_queue_q <= retry_idx;
+        end else if (retry_q.valid) begin
+          fetch_q       <= retry_q;
+          fetch_queue_q <= retry_queue_q;
         end else begin
           fetch_q.valid <= 1'b0;
         end
+      end
+
+      if (retry_take) begin
+        retry_q.valid <= 1'b1;
+        retry_q.src   <= QUEUE_SRC[retry_idx];
+        retry_q.addr  <= last_q[retry_idx];
+        retry_queue_q <= retry_idx;
+      end else if (fetch_free && !issue_needs_fetch) begin
+        retry_q.valid <= 1'b0;
       end
     end
   end
@@ -209,6 +236,8 @@ module gsw_qm_queues
   // --------------------------------------------------------------------------
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
     localparam int unsigned SRC = queue / (NUM_VCS * NUM_CLASSES);
+    localparam int unsigned VC  = (queue / NUM_CLASSES) % NUM_VCS;
+    localparam int unsigned CLS = queue % NUM_CLASSES;
 
     logic do_enq;
     logic do_issue;
@@ -218,10 +247,16 @@ module gsw_qm_queues
     logic do_rsp;
     logic succ_follows;
 
+    // Events are decoded from their fields, so no index adder sits behind
+    // the scheduler's issue register
+    function automatic logic names_queue(port_id_t src, vc_id_t vc, tlp_class_e cls);
+      return (src == PORT_W'(SRC)) && (vc == VC_W'(VC)) && (cls == tlp_class_e'(CLS));
+    endfunction
+
     assign do_enq    = enq_hit[queue];
-    assign do_issue  = issue_i.valid && (issue_queue == QUEUE_W'(queue));
-    assign do_retire = retire_i.valid && (retire_queue == QUEUE_W'(queue));
-    assign do_rewind = rewind_i.valid && (rewind_queue == QUEUE_W'(queue));
+    assign do_issue  = issue_i.valid && names_queue(issue_i.src, issue_i.vc, issue_i.cls);
+    assign do_retire = retire_i.valid && names_queue(retire_i.src, retire_i.vc, retire_i.cls);
+    assign do_rewind = rewind_i.valid && names_queue(rewind_i.src, rewind_i.vc, rewind_i.cls);
     assign do_grant  = fetch_granted && (fetch_queue_q == QUEUE_W'(queue))
                     && (state_q[queue] == CAND_FETCH) && (fetch_q.addr == last_q[queue]);
     assign do_rsp    = rsp_valid_q && (rsp_queue_q == QUEUE_W'(queue));
@@ -229,19 +264,15 @@ module gsw_qm_queues
     // Another entry already sits behind the one being issued
     assign succ_follows         = count_q[queue] > QCOUNT_W'(issued_q[queue]) + 1'b1;
     assign issue_follows[queue] = do_issue && succ_follows;
+    assign issue_idx_hit[queue] = do_issue ? cand_q[queue].idx : '0;
 
     // A waiting candidate whose barrier is met takes the retired count as its
-    // barrier, so that later posted requests passing it never wrap the gap.
-    // At most HDR_ENTRIES posted requests can be ahead of an unmet one.
-    localparam int unsigned VC  = (queue / NUM_CLASSES) % NUM_VCS;
-    localparam int unsigned CLS = queue % NUM_CLASSES;
+    // barrier, so that it stays met however many posted requests pass it
+    logic refresh;
 
-    order_cnt_t ahead;
-    logic       refresh;
-
-    assign ahead   = cand_q[queue].barrier - ret_cnt_i[SRC][VC];
     assign refresh = (CLS != int'(CLASS_P)) && (state_q[queue] == CAND_VALID)
-                  && ((ahead == '0) || (ahead > ORDER_CNT_W'(HDR_ENTRIES)));
+                  && !barrier_unmet(cand_q[queue].barrier, ret_cnt_i[SRC][VC],
+                                    enq_cnt_i[SRC][VC]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -294,7 +325,6 @@ module gsw_qm_queues
     if ((ENGINE != UPSTREAM_PORT) && (ENGINE < NUM_PORTS) && (queue == FENCE_QUEUE))
     begin : g_fence
       order_cnt_t next_tag;
-      order_cnt_t fence_gap;
       logic       fence_open_q;
 
       // Tag of the candidate of the next cycle, in the priority of the update above
@@ -311,15 +341,14 @@ module gsw_qm_queues
         end
       end
 
-      // The count is taken a cycle early, which can only hold the fence a
-      // cycle longer, because it never decreases
-      assign fence_gap = fence_cnt_i - next_tag;
-
+      // The settled count is taken a cycle early, which can only hold the
+      // fence a cycle longer, because it never decreases. The tag is judged
+      // like a barrier so that the compare survives the 12-bit wrap.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           fence_open_q <= 1'b0;
         end else begin
-          fence_open_q <= !fence_gap[ORDER_CNT_W-1];
+          fence_open_q <= !barrier_unmet(next_tag, fence_cnt_i, bcast_cnt_i);
         end
       end
 

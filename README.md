@@ -143,9 +143,9 @@ that produced it; the targets are the statement of work's.
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
 | Worst setup slack at 450 MHz, slow corner, before layout: control slice | +194.7 ps | at least 0 | `make synth` |
 | Worst setup slack at 450 MHz, slow corner, before layout: port slice | +128.9 ps | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -296 ps on 292 endpoints | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -145 ps on 146 endpoints | at least 0 | `make synth` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
-| Issue pipeline model | 14,631 states, no error | no error | `make model` |
+| Issue pipeline model | 32,050 states, no error | no error | `make model` |
 | Planted faults | 30 drawn: 26 killed, 2 proved equivalent, 2 waived, no survivor | every one killed, proved or waived (two waivers at most) | `make mutants` |
 | Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts, queue candidates' barriers and replay store | 9 of 10 proved, all full (none bounded); the candidates' barriers fail on the present refresh, as the known issues state | every proof complete | `make formal` |
 | Layout of the port and buffer-and-queue slices, unit by unit, at both corners | 16 of 18 units routed with no violation, setup and hold met and proved equal to their RTL (14 of them before the ports were timed against the virtual clock); `gsw_hdr_store` fails with 10,382 router violations at best and `gsw_buf_acct` with 6,008 and open nets | every unit | `make pnr-<unit>` |
