@@ -98,6 +98,7 @@ bind gsw_qm gsw_qm_barrier_props u_barrier_props (
   .rst_ni      (rst_ni),
   .enq_i       (enq_i),
   .posted_ret_i(posted_ret_i),
+  .settle_i    (settle_i),
   .cand_o      (cand_o),
   .issue_i     (issue_i),
   .rewind_i    (rewind_i),

@@ -22,6 +22,7 @@ module gsw_fv_qm_barrier
   input qm_rewind_t  [NUM_ENGINES-1:0] rewind_i,
   input posted_ret_t [NUM_ENGINES-1:0] posted_ret_i,
   input order_cnt_t  [NUM_PORTS-1:0]   fence_cnt_i,
+  input logic        [NUM_PORTS-1:0]   settle_i,
   input fin_query_t  [NUM_ENGINES-1:0] fin_query_i
 );
 
@@ -47,6 +48,7 @@ module gsw_fv_qm_barrier
     .rewind_i      (rewind_i),
     .posted_ret_i  (posted_ret_i),
     .fence_cnt_i   (fence_cnt_i),
+    .settle_i      (settle_i),
     .fin_query_i   (fin_query_i),
     .fin_state_o   (fin_state),
     .queues_empty_o(queues_empty),
@@ -65,6 +67,7 @@ module gsw_fv_qm_barrier
     .rst_ni      (rst_ni),
     .enq_i       (enq_i),
     .posted_ret_i(posted_ret_i),
+    .settle_i    (settle_i),
     .cand_o      (cand),
     .issue_i     (issue_i),
     .rewind_i    (rewind_i),

@@ -18,6 +18,7 @@ module gsw_qm_order_track
   input  enq_t        [NUM_PORTS-1:0]                             enq_i,
   input  order_cnt_t  [NUM_PORTS-1:0]                             barrier_i,
   input  posted_ret_t [NUM_ENGINES-1:0]                           posted_ret_i,
+  input  logic        [NUM_PORTS-1:0]                             settle_i,
   input  order_cnt_t  [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0] enq_cnt_i,
   input  order_cnt_t  [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0] ret_cnt_i,
   input  logic                                                    request_leave_i,
@@ -57,6 +58,27 @@ module gsw_qm_order_track
                    !posted_ret_i[dest].valid
                    || (enq_cnt_i[posted_ret_i[dest].src][dest][posted_ret_i[dest].vc]
                        != ret_cnt_i[posted_ret_i[dest].src][dest][posted_ret_i[dest].vc]))
+  end
+
+  // A broadcast copy settles behind the posted requests of port 0 ahead of
+  // it, and the settle table bounds the copies owed
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_settle
+    if (port == UPSTREAM_PORT) begin : g_up
+      `GSW_FV_ASSUME(no_upstream_settle, !settle_i[port])
+    end else begin : g_down
+      `GSW_FV_ASSUME(copy_bound,
+                     !(enq_i[UPSTREAM_PORT].valid
+                       && (enq_i[UPSTREAM_PORT].desc.dest == DEST_W'(INTERNAL_DEST))
+                       && gsw_tlp_pkg::copied_broadcast(enq_i[UPSTREAM_PORT].desc))
+                     || ((enq_cnt_i[UPSTREAM_PORT][port][0] - ret_cnt_i[UPSTREAM_PORT][port][0])
+                         < ORDER_CNT_W'(HDR_ENTRIES + BCAST_SETTLE_DEPTH)))
+      `GSW_FV_ASSUME(settle_enqueued,
+                     !settle_i[port]
+                     || ((enq_cnt_i[UPSTREAM_PORT][port][0] - ret_cnt_i[UPSTREAM_PORT][port][0])
+                         > ORDER_CNT_W'(posted_ret_i[port].valid
+                                        && (posted_ret_i[port].src == PORT_W'(UPSTREAM_PORT))
+                                        && (posted_ret_i[port].vc == '0))))
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -130,6 +152,8 @@ module gsw_qm_order_track
   enq_t       enq;
   logic       enq_hit;
   logic       ret_hit;
+  logic       settle_hit;
+  order_cnt_t ret_step;
   order_cnt_t enq_count;
   order_cnt_t ret_count;
   order_cnt_t outstanding;
@@ -138,6 +162,9 @@ module gsw_qm_order_track
   assign enq_hit     = enq.valid && (enq.desc.dest == track_dest) && (enq.desc.egr_vc == track_vc);
   assign ret_hit     = posted_ret_i[track_dest].valid && (posted_ret_i[track_dest].src == track_src)
                     && (posted_ret_i[track_dest].vc == track_vc);
+  assign settle_hit  = (track_src == PORT_W'(UPSTREAM_PORT)) && (track_dest < DEST_W'(NUM_PORTS))
+                    && (track_vc == '0) && settle_i[track_dest[PORT_W-1:0]];
+  assign ret_step    = ORDER_CNT_W'(ret_hit) + ORDER_CNT_W'(settle_hit);
   assign enq_count   = enq_cnt_i[track_src][track_dest][track_vc];
   assign ret_count   = ret_cnt_i[track_src][track_dest][track_vc];
   assign outstanding = enq_count - ret_count;
@@ -151,7 +178,7 @@ module gsw_qm_order_track
 
   assign posted_start = enq_hit && (enq.desc.cls == CLASS_P) && pick_posted && !posted_q
                      && !request_q;
-  assign posted_leave = posted_q && ret_hit && (posted_ahead_q == '0);
+  assign posted_leave = posted_q && (ret_step > posted_ahead_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,12 +187,12 @@ module gsw_qm_order_track
       posted_id_q    <= '0;
     end else if (posted_start) begin
       posted_q       <= 1'b1;
-      posted_ahead_q <= outstanding - ORDER_CNT_W'(ret_hit);
+      posted_ahead_q <= outstanding - ret_step;
       posted_id_q    <= enq.desc.order_id;
     end else if (posted_leave) begin
       posted_q <= 1'b0;
-    end else if (posted_q && ret_hit) begin
-      posted_ahead_q <= posted_ahead_q - 1'b1;
+    end else if (posted_q) begin
+      posted_ahead_q <= posted_ahead_q - ret_step;
     end
   end
 
@@ -202,7 +229,8 @@ module gsw_qm_order_track
   // --------------------------------------------------------------------------
   // Counts against the tracked requests
   // --------------------------------------------------------------------------
-  `GSW_FV_ASSERT(outstanding_bounded, outstanding <= ORDER_CNT_W'(HDR_ENTRIES))
+  `GSW_FV_ASSERT(outstanding_bounded,
+                 outstanding <= ORDER_CNT_W'(HDR_ENTRIES + BCAST_SETTLE_DEPTH))
   `GSW_FV_ASSERT(posted_outstanding, !posted_q || (posted_ahead_q < outstanding))
   `GSW_FV_ASSERT(barrier_covers_posted,
                  !(request_q && posted_q)

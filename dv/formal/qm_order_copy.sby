@@ -12,7 +12,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I . gsw_pkg.sv gsw_tlp_pkg.sv gsw_core_pkg.sv gsw_egr_pkg.sv gsw_qm_order.sv gsw_qm_order_props.sv gsw_fv_qm_order.sv --top gsw_fv_qm_order -G TRACK_SRC=0 -G TRACK_DEST=3 -G TRACK_VC=0
+read_slang -D SYNTHESIS -D FORMAL -I . gsw_pkg.sv gsw_tlp_pkg.sv gsw_core_pkg.sv gsw_egr_pkg.sv gsw_qm_order.sv gsw_qm_order_track.sv gsw_qm_order_props.sv gsw_fv_qm_order.sv --top gsw_fv_qm_order -G TRACK_SRC=0 -G TRACK_DEST=3 -G TRACK_VC=0
 prep -top gsw_fv_qm_order
 
 [files]
@@ -23,5 +23,6 @@ gsw_fv.svh
 ../../rtl/pkg/gsw_core_pkg.sv
 ../../rtl/core/gsw_egr_pkg.sv
 ../../rtl/core/gsw_qm_order.sv
+gsw_qm_order_track.sv
 gsw_qm_order_props.sv
 gsw_fv_qm_order.sv
