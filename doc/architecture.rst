@@ -173,12 +173,17 @@ bank, so at most eight banks are claimed.
 Slot selection
 ..............
 
-In cycle *n* − 1 a bank is eligible when it has a prefetched free row and is not
-claimed. The first eight eligible banks in rank order become slots 0 to 7 of
-cycle *n*. When fewer than eight banks are eligible, only that many slots are
-valid. When the matching refuses a write in *n* − 1, the claims are ignored for
-this selection, so every bank with a prefetched row is eligible. The refused
-write asks again in *n* and is placed ahead of the reads.
+In cycle *n* − 1 a bank is eligible when it has a prefetched free row and is
+not claimed. The first eight eligible banks in rank order become slots 0 to 7
+of cycle *n*. When fewer than eight banks are eligible, only that many slots
+are valid. When a write asks in *n* − 1 while fewer than eight slots of *n* − 1
+are usable, the claims are ignored for this selection, so every bank with a
+prefetched row is eligible. A write is refused only in such a cycle (see
+below), so a refused write asks again in *n* and is placed ahead of the reads.
+Both lists, with and without the claims, are built in parallel from registers,
+and the condition, which needs only the slots and the prefetched rows, selects
+one of them at the input of the slot registers. The matching and the selection
+are therefore never in series in one cycle.
 
 The free map of each bank comes out of reset with rows 0 and 1 prefetched and the
 list comes out of reset empty. No ingress offers a cell in the first cycle after
@@ -195,66 +200,101 @@ tail cell is in its bank. A tail-creating write is the write of the last cell of
 a group of four that is not the last cell of its packet.
 
 The writes of cycle *n* are placed in the three groups below. Within a group,
-ports are served in ascending port number and each takes the first slot in rank
-order that meets its rule and is not yet taken.
+ports are served in ascending port number, and each takes the first slot in the
+order of its group that meets its rule and is not yet taken.
 
 ===== ==================================================================
 Group Writes and the slots they take
 ===== ==================================================================
 1     A tail-creating write whose own tail bank is a usable slot takes
       that slot
-2     Every other tail-creating write takes a usable tail-free slot
-3     Every write that creates no tail takes any usable slot left
+2     Every other tail-creating write takes a usable tail-free slot, in
+      rank order from slot 0
+3     Every write that creates no tail takes a usable slot that holds
+      another port's tail and is not taken by group 1, in rank order
+      from slot 0, and after those a usable tail-free slot, in rank
+      order from slot 7 upwards
 ===== ==================================================================
 
 Group 1 and group 2 never compete, because a slot that holds a tail is not
 tail-free. Tails of different ports are in different banks, so no two writes of
-group 1 want the same slot. A write that finds no slot is refused. It stays at
-the head of its FIFO, its wait is counted, and it asks again in the next cycle.
+group 1 want the same slot. Group 3 counts its slots without waiting for the
+count of group 2, because the two fill the tail-free slots from opposite ends.
+A write of group 3 whose slot is taken by group 2 is refused, which can happen
+only when fewer than eight slots are usable. A write that finds no slot is
+refused. It stays at the head of its FIFO, its wait is counted, and it asks
+again in the next cycle.
 
 Read grants
 ...........
 
 In cycle *n* the requests are grouped by bank. A bank in a valid slot grants
 none of them. Every other bank grants one of its requests, round robin over the
-engines. A refused request is presented again in *n* + 1 and was seen in *n*, so
-its bank is claimed for *n* + 1 and is not a slot then, unless a write was
-refused in *n*. While no write is refused, a read therefore waits at most one
-cycle for the writes, and otherwise only for other reads of its bank. While
-writes are refused, reads are still granted in every bank outside the slots,
-which includes every bank without a free row.
+engines. A refused request is presented again in *n* + 1 and was seen in *n*,
+so its bank is claimed for *n* + 1 and is not a slot then, unless the list of
+*n* + 1 is taken without claims. While every slot is usable, a read therefore
+waits at most one cycle for the writes, and otherwise only for other reads of
+its bank. When the claims are ignored, reads are still granted in every bank
+outside the slots, which includes every bank without a free row.
 
 Why no write waits
 ..................
 
-Suppose every bank has a prefetched row in cycles *n* − 1 and *n*. At most eight
-banks are claimed, so at least eight are eligible, and all eight slots of *n*
-are valid and usable. Let *R*, *F* and *P* be the writes of groups 1, 2 and 3,
-with *R* + *F* + *P* ≤ 8. The tail of a port in group 2 is not in a usable slot,
-so the tails in the slots belong to at most 8 − *F* ports, and at least *F* slots
-are tail-free. Group 2 is placed in those. Group 1 takes *R* other slots, none of
-them tail-free. Group 3 then finds 8 − *F* − *R* ≥ *P* slots left. Every write is
-placed, whatever the reads and tails are.
+Suppose every bank has a prefetched row in cycles *n* − 1 and *n*. At most
+eight banks are claimed, so at least eight are eligible, and all eight slots of
+*n* are valid and usable. Let *R*, *F* and *P* be the writes of groups 1, 2 and
+3, with *R* + *F* + *P* ≤ 8. The tail of a port in group 2 is not in a usable
+slot, so the tails in the slots belong to at most 8 − *F* ports, and at least
+*F* slots are tail-free. Group 2 is placed in the first *F* of them. Group 1
+takes *R* other slots, none of them tail-free. Let *H* slots hold a tail and
+not be taken by group 1, and *T* slots be tail-free, so *H* + *R* + *T* = 8.
+Group 3 takes the *H* slots first and then at most *P* − *H* ≤ 8 − *F* − *R* −
+*H* = *T* − *F* tail-free slots from slot 7 upwards, which group 2 leaves free.
+Every write is placed, whatever the reads and tails are.
 
-A write is refused only when a bank has no prefetched row in *n* − 1 or *n*,
-which needs that bank to be full or to have given its last row in *n* − 1. The
-ranking puts such banks last, so they are chosen only when fewer than eight
-better banks are eligible.
+A write is refused only when fewer than eight slots are usable, which needs a
+bank without a prefetched row in *n* − 1 or *n*, that is, a full bank or one
+that gave its last row in *n* − 1. The ranking puts such banks last, so they
+are chosen only when fewer than eight better banks are eligible.
+
+The wait of a refused write has no bound when nine or more banks are full. With
+seven or fewer banks holding a free row, other ports' tails can sit in all of
+them. A tail-creating write whose own tail bank is full is then refused in every
+cycle until one of those packets ends, which can take 31 cycles for a 512-byte
+write. Its four-cell FIFO is full after about eight cycles at link rate, and a
+cell that arrives at a full FIFO is lost. While writes are refused every bank
+with a free row is a slot, so reads of those banks wait as well. The credits
+allow the whole buffer to fill, so this case is not excluded. It is listed as a
+known issue.
+
+Read rate
+.........
+
+A new read request whose bank is a slot waits one cycle, even when no write
+uses that slot. In the worst case every new request waits once, and an engine
+then reads one cell every two cycles. An engine needs 0.486 cells a cycle for
+256-byte writes (8 cells in 9 beats at 0.547 beats a cycle) and 0.515 for
+512-byte writes (16 cells in 17 beats). The margin therefore rests on the share
+of new requests that meet a slot, which stays well below one under permutation
+traffic. At zero load the first cell of a TLP is likely to sit in a slot when
+it is first read, which can add one cycle to the latency.
 
 Eight writes and eight reads
 ............................
 
-In the example below every engine and every port is active. In cycle *n* − 1 the
-engines request banks 0 to 7, the ranking is 15, 14 down to 0, and every bank has
-free rows. Banks 0 to 7 are claimed, so slots 0 to 7 of cycle *n* hold banks 15
-down to 8. In cycle *n* all eight ports write. Port 0 has its tail in bank 15 and
-port 1 in bank 3, both create a tail, and ports 2 to 7 write plain cells. Port 0
-takes slot 0 (bank 15) in group 1. Port 1's tail bank is not a slot, so in group 2
-it takes the first tail-free slot, slot 1 (bank 14). Ports 2 to 7 take slots 2 to
-7 (banks 13 down to 8) in group 3, and every write is granted. Suppose every
-request of *n* − 1 was granted and the engines now ask for banks 8 and 0 to 6.
-Engine 0 is refused because bank 8 is a slot. The other seven are granted, and
-engine 0's bank 8 is claimed for *n* + 1.
+In the example below every engine and every port is active. In cycle *n* − 1
+the engines request banks 0 to 7, the ranking is 15, 14 down to 0, and every
+bank has free rows. Banks 0 to 7 are claimed, so slots 0 to 7 of cycle *n* hold
+banks 15 down to 8. In cycle *n* all eight ports write. Port 0 has its tail in
+bank 15 and port 1 in bank 3, both create a tail, and ports 2 to 7 hold no tail
+and write plain cells. Port 0 takes slot 0 (bank 15) in group 1. Port 1's tail
+bank is not a slot, so in group 2 it takes the first tail-free slot, slot 1
+(bank 14). No slot holds another port's tail, so in group 3 port 2 takes slot 7
+(bank 8), port 3 slot 6 (bank 9) and so on up to port 7 in slot 2 (bank 13),
+and every write is granted. Suppose every request of *n* − 1 was granted and
+the engines now ask for banks 8 and 0 to 6. Engine 0 is refused because bank 8
+is a slot. The other seven are granted, and engine 0's bank 8 is claimed for
+*n* + 1.
 
 1.3.2 Cell Returns
 ------------------

@@ -9,9 +9,10 @@
 The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. A second review of the plan added the
-cases S1 to S4, and a review of the pipelining of the core slice for 450 MHz
-added P1 and P2. Each finding below gives the failing case, its severity, the
-fix now in the design and the test or run that covers it. Test names are those of
+cases S1 to S4, a review of the pipelining of the core slice for 450 MHz added
+P1 and P2, and a review of the registered bank choice added B1 and B2. Each
+finding below gives the failing case, its severity, the fix now in the design
+and the test or run that covers it. Test names are those of
 ``dv/tests/tests.list`` and of the unit testbenches, and their results are in
 the README and the known issues.
 
@@ -120,4 +121,17 @@ the README and the known issues.
 |      | 64-byte writes per egress (three beats)      |           | a cycle per egress from different queues.    |                                    |
 |      | fills only 78% of the link, and two-beat     |           | The 97% target uses 256-byte writes.         |                                    |
 |      | TLPs 52%.                                    |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| B1   | The slot list of the registered bank choice  | medium    | Both slot lists, with and without the read   | make synth (paths of               |
+|      | depended on a refusal by the matching of the |           | claims, are built in parallel. The list      | gsw_buf_sched); full_buffer        |
+|      | same cycle, which put the matching and the   |           | without claims is taken when a write asks    | (buffer unit)                      |
+|      | slot selection in series.                    |           | while fewer than eight slots are usable,     |                                    |
+|      |                                              |           | which covers every refusal and needs no      |                                    |
+|      |                                              |           | result of the matching.                      |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| B2   | With nine or more banks full, a              | low       | None. The bound and the loss are stated in   | No test yet (tails placed in the   |
+|      | tail-creating write whose own tail bank is   |           | the specification and the case is a known    | last banks with free rows)         |
+|      | full can be refused until another port's     |           | issue.                                       |                                    |
+|      | packet ends, up to 31 cycles, and its        |           |                                              |                                    |
+|      | four-cell FIFO overflows.                    |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
