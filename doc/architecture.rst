@@ -315,7 +315,8 @@ TLP of *c* cells occupies the drain for *c* cycles, and a TLP without cells for
 one cycle. A lookup by the discard walker takes the record port for a cycle and
 delays the drain by that cycle. Once the cells of an entry are back, the entry
 is returned to the header store and the credits still owed are released. The
-free maps take eight returns a cycle, one from each partition.
+shared pool count takes the cells back one cycle later. The free maps take
+eight returns a cycle, one from each partition.
 
 The drain of a partition keeps up with its ingress, because each holds only
 cells that its own ingress wrote. The rates are compared below.

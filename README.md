@@ -117,7 +117,7 @@ that produced it; the targets are the statement of work's.
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
 | Worst setup slack at 450 MHz, slow corner, before layout: control slice | +194.7 ps | at least 0 | `make synth` |
 | Worst setup slack at 450 MHz, slow corner, before layout: port slice | +128.9 ps | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -296 ps on 292 endpoints | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -292 ps on 1,060 endpoints (785,627 cells) | at least 0 | `make synth` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model | 14,631 states, no error | no error | `make model` |
 | Planted faults | 30 drawn: 26 killed, 1 proved equivalent, 2 waived, 1 survivor | every one killed, proved or waived (two waivers at most) | `make mutants` |
