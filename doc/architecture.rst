@@ -379,6 +379,13 @@ bytes), packed DW by DW so that the RAM holds 1 us of traffic at full rate. A
 partial word waits in a staging register, and replay realigns each TLP to lane
 0. A new TLP starts only when the RAM has room for that TLP.
 
+The register towards the PHY takes a TLP start only while the link control is
+in DL_Active and sees neither a hold nor LinkUp low. A hold from containment or
+a link disable is seen a cycle before the PHY takes LinkUp low, so the link
+control keeps DL_Active until the PHY has taken a start already offered.
+Otherwise that start would stay on ``phy_tx_o`` in DL_Inactive while LinkUp is
+still seen high. A Surprise Down is not logged while the port is held.
+
 1.8 Internal Function
 =====================
 

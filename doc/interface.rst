@@ -122,7 +122,11 @@ receives an InitFC2 or a TLP, and enters DL_Active. VC1 initializes the same way
 once it is enabled in the bridge's VC capability, sending its InitFC DLLPs when
 nothing else is waiting for a slot. LinkUp falling ends DL_Active at once.
 
-No TLP is transmitted before DL_Active. TLPs are received in DL_Init and
+No TLP is transmitted before DL_Active. A port held by containment or
+``link_disable_o`` leaves DL_Active only after the PHY has taken any TLP start
+already offered to it, and it offers no new TLP start from the cycle in which
+the hold is seen. A TLP that has started is then closed as nullified. No TLP
+starts while the port waits in DL_Inactive. TLPs are received in DL_Init and
 DL_Active.
 
 3.4.2 Receive

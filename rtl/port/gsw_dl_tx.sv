@@ -17,6 +17,8 @@ module gsw_dl_tx
 
   // Link control
   input dl_state_e dl_state_i,
+  input logic      start_ok_i,
+  output logic     start_waiting_o,
 
   // Egress transaction layer
   input  tlp_beat_t tlp_i,
@@ -547,6 +549,7 @@ module gsw_dl_tx
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .flush_i         (flush),
+    .start_ok_i      (start_ok_i),
     .dllp_enable_i   (dllp_enable_q),
     .push_i          (framed_push),
     .beat_i          (framed),
@@ -562,6 +565,7 @@ module gsw_dl_tx
     .phy_tx_o        (phy_tx_o),
     .phy_tx_ready_i  (phy_tx_ready_i),
     .tlp_end_sent_o  (tlp_end_sent),
+    .start_waiting_o (start_waiting_o),
     .nak_sent_o      (nak_sent)
   );
 

@@ -14,6 +14,7 @@ module gsw_dl_tx_arb
   input logic clk_i,
   input logic rst_ni,
   input logic flush_i,
+  input logic start_ok_i,
   input logic dllp_enable_i,
 
   // Framed TLP beats, LCRC in place
@@ -37,6 +38,7 @@ module gsw_dl_tx_arb
 
   // Events
   output logic tlp_end_sent_o,
+  output logic start_waiting_o,
   output logic nak_sent_o
 );
 
@@ -108,7 +110,7 @@ module gsw_dl_tx_arb
   // Nak, Ack and urgent UpdateFC go ahead of a TLP that has not started
   assign preempt  = head_valid && head.tlp_start && (urgent_count != '0)
                  && (!head.tlp_end || (head_room < urgent_count));
-  assign use_head = head_valid && !preempt;
+  assign use_head = head_valid && !preempt && (start_ok_i || !head.tlp_start);
 
   assign slot_base = use_head ? head_first_free : '0;
   assign acknak_place = !terminate && acknak_ok && (slot_base < SLOT_W'(DLLP_SLOTS));
@@ -180,6 +182,9 @@ module gsw_dl_tx_arb
 
   assign phy_tx_o       = out_q;
   assign tlp_end_sent_o = out_q.valid && phy_tx_ready_i && out_q.tlp_end && !out_q.nullify;
+
+  // A TLP start that the PHY has not taken yet
+  assign start_waiting_o = out_q.valid && out_q.tlp_start && !phy_tx_ready_i;
 
   // --------------------------------------------------------------------------
   // Assertions

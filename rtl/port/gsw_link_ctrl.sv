@@ -22,6 +22,8 @@ module gsw_link_ctrl
   output logic                         overflow_o,
   input  fc_charge_t                   received_i,
   output dl_state_e                    dl_state_o,
+  output logic                         start_ok_o,
+  input  logic                         start_waiting_i,
   output fc_limit_t                    fc_limit_o,
   output logic                         fc_dllp_valid_o,
   output logic                         fc_dllp_urgent_o,
@@ -68,9 +70,14 @@ module gsw_link_ctrl
   fc_state_e [NUM_VCS-1:0] fc_state_q;
   fc_state_e [NUM_VCS-1:0] fc_state_d;
 
-  assign go_down = !link_up_i || hold_i;
+  assign go_down = !link_up_i || (hold_i && !(dl_state_q == DL_ACTIVE && start_waiting_i));
   assign settled = settle_q == SETTLE_W'(SETTLE_CYCLES);
 
+  // A hold leaves DL_Active only once the PHY has taken a TLP start it was
+  // offered. The hold is seen a cycle before LinkUp falls, and a start held
+  // over into DL_Inactive would reach the PHY while LinkUp is still seen high.
+  // No new start is offered once the hold is seen.
+  //
   // A returning link stays in DL_Inactive, sending no InitFC, until the buffer
   // slice holds nothing for the port. TLPs queued for the old link are then
   // all flushed and none of them is sent on the new one.
@@ -123,11 +130,12 @@ module gsw_link_ctrl
       end else if (dl_state_q == DL_INACTIVE && dl_state_d == DL_INIT) begin
         link_low_seen_q <= 1'b0;
       end
-      surprise_down_o <= (dl_state_q == DL_ACTIVE) && !link_up_i;
+      surprise_down_o <= (dl_state_q == DL_ACTIVE) && !link_up_i && !hold_i;
     end
   end
 
   assign dl_state_o = dl_state_q;
+  assign start_ok_o = dl_state_d == DL_ACTIVE && !hold_i;
 
   // --------------------------------------------------------------------------
   // Received FC DLLPs

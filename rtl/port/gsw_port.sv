@@ -46,6 +46,8 @@ module gsw_port
   // Nets
   // ==========================================================================
   dl_state_e                             dl_state;
+  logic                                  start_ok;
+  logic                                  start_waiting;
 
   tlp_beat_t                             rx_tlp;
   tlp_verdict_t                          rx_verdict;
@@ -157,6 +159,8 @@ module gsw_port
     .overflow_o      (overflow),
     .received_i      (received),
     .dl_state_o      (dl_state),
+    .start_ok_o      (start_ok),
+    .start_waiting_i (start_waiting),
     .fc_limit_o      (fc_limit),
     .fc_dllp_valid_o (fc_dllp_valid),
     .fc_dllp_urgent_o(fc_dllp_urgent),
@@ -214,6 +218,8 @@ module gsw_port
     .phy_tx_o         (phy_tx_o),
     .phy_tx_ready_i   (phy_tx_ready_i),
     .dl_state_i       (dl_state),
+    .start_ok_i       (start_ok),
+    .start_waiting_o  (start_waiting),
     .tlp_i            (tx_tlp),
     .tlp_ready_o      (tx_tlp_ready),
     .acknak_valid_i   (acknak_valid),
@@ -293,6 +299,8 @@ module gsw_port
   `GSW_ASSERT(port_relink_hold_no_tlp,
               dl_state == DL_INACTIVE && link_up_q && !egress_empty_q
               |-> !(phy_tx_o.valid && phy_tx_o.tlp_start))
+  `GSW_ASSERT(port_start_only_active,
+              phy_tx_o.valid && phy_tx_o.tlp_start && !$past(start_waiting) |-> dl_state == DL_ACTIVE)
   `GSW_ASSERT_KNOWN(port_tx_valid_known, phy_tx_o.valid)
   `GSW_ASSERT_KNOWN(port_ing_desc_known, ing_desc_o.valid)
 

@@ -64,6 +64,8 @@ module tb_dll_tx;
     .phy_tx_o          (phy_tx),
     .phy_tx_ready_i    (phy_ready),
     .dl_state_i        (dl_state),
+    .start_ok_i        (dl_state == DL_ACTIVE),
+    .start_waiting_o   (),
     .tlp_i             (tlp_in),
     .tlp_ready_o       (tlp_ready),
     .acknak_valid_i    (acknak_valid),
