@@ -16,9 +16,9 @@ module gsw_dl_tx
   input  logic      phy_tx_ready_i,
 
   // Link control
-  input dl_state_e dl_state_i,
-  input logic      start_ok_i,
-  output logic     start_waiting_o,
+  input  dl_state_e dl_state_i,
+  input  logic      start_ok_i,
+  output logic      start_waiting_o,
 
   // Egress transaction layer
   input  tlp_beat_t tlp_i,
