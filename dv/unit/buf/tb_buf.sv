@@ -10,6 +10,7 @@ module tb_buf;
 
   localparam int WATCHDOG_MAX  = 400000;
   localparam int ERROR_PRINTS  = 40;
+  localparam int DRAIN_SETTLE  = 40;
   localparam int SPARE_ENTRIES = HDR_ENTRIES - total_hdr_credits();
 
   // --------------------------------------------------------------------------
@@ -126,6 +127,9 @@ module tb_buf;
   bit over_release_seen;
   bit entry_bound_seen;
   bit pool_bound_seen;
+
+  // Partition drains, cycle by which each has returned its released cells
+  int drain_end [NUM_PORTS];
 
   // Engines
   int        tq          [NUM_ENGINES][$];
@@ -492,8 +496,9 @@ module tb_buf;
     tlps[id].addr_known[k] = 1'b1;
   endfunction
 
-  function automatic void release_done(int id);
+  function automatic void release_done(int id, bit discarded);
     int s = tlps[id].src;
+    int listed;
     tlps[id].released = 1'b1;
     for (int k = 0; k < MAX_TLP_CELLS; k++) begin
       if (tlps[id].addr_known[k] && cell_owner[int'(tlps[id].addr[k])] == id) begin
@@ -513,8 +518,16 @@ module tb_buf;
         cred_data[s][tlps[id].desc.vc][tlps[id].desc.cls] += int'(tlps[id].desc.data_credits);
       end
     end
+
+    // The partition returns one listed cell a cycle, or spends one cycle on a
+    // TLP without cells, and a discard takes its record port for one more.
+    listed = tlps[id].driven + (aborted(id) ? 1 : 0);
+    drain_end[s] = ((drain_end[s] > cyc) ? drain_end[s] : cyc) + ((listed > 0) ? listed : 1) +
+                   (discarded ? 1 : 0);
+
     if (trace) begin
-      $display("[%0d] released TLP %0d src %0d idx %0d", cyc, id, s, tlps[id].idx);
+      $display("[%0d] released TLP %0d src %0d idx %0d, drain ends by %0d", cyc, id, s, tlps[id].idx,
+               drain_end[s]);
     end
   endfunction
 
@@ -901,11 +914,11 @@ module tb_buf;
 
     // Release handshakes
     if (free_req[e].valid) begin
-      release_done(free_cur[e]);
+      release_done(free_cur[e], 1'b0);
       free_cur[e] = NO_TLP;
     end
     if (discard_req[e].valid && discard_ready[e]) begin
-      release_done(discard_cur[e]);
+      release_done(discard_cur[e], 1'b1);
       discard_cur[e] = NO_TLP;
     end
   endfunction
@@ -1053,6 +1066,7 @@ module tb_buf;
 
   task automatic wait_drained(int limit);
     int start = cyc;
+    int last_drain;
     wait_sent(limit);
     while (n_released != n_gen) begin
       @(posedge clk_i);
@@ -1063,7 +1077,16 @@ module tb_buf;
         finish_test();
       end
     end
-    wait_cycles(40);
+
+    // Credits still owed come back only as their partition's drain reaches
+    // them, which can be hundreds of cycles after the last release.
+    last_drain = cyc;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      if (drain_end[s] > last_drain) begin
+        last_drain = drain_end[s];
+      end
+    end
+    wait_cycles(last_drain - cyc + DRAIN_SETTLE);
   endtask
 
   function automatic int credit_mismatches(bit report);
