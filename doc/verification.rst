@@ -405,10 +405,10 @@ formal.qm_order_copy  (5, 2, VC0) and          source, destination and VC never 
                                                lets it pass a request with its own ID. On
                                                (0, 3, VC0) broadcast copies count as
                                                posted requests
-formal.qm_barrier     ``gsw_qm``, full size,   A waiting request or completion candidate    smtbmc yices,    Full,
-                      queues (3, 6, VC0)       whose barrier is met is still met in the     k-induction 2    fails on
-                                               next cycle. A request that becomes its                        the present
-                                               queue's candidate at its enqueue behind an                    refresh
+formal.qm_barrier     ``gsw_qm``, full size,   A waiting request or completion candidate    smtbmc yices,    Full
+                      queues (3, 6, VC0)       whose barrier is met is still met in the     k-induction 2
+                                               next cycle. A request that becomes its
+                                               queue's candidate at its enqueue behind an
                                                outstanding posted request keeps its barrier
                                                and is judged unmet
 formal.replay         ``gsw_replay``, full     A purge moves the head to the end of exactly smtbmc bitwuzla, Full
@@ -416,7 +416,29 @@ formal.replay         ``gsw_replay``, full     A purge moves the head to the end
                       unacknowledged           and head pointers and the room follow a
                                                reference store, and the end index holds
                                                the end of every stored TLP
-===================== ======================== ============================================ ================ ===
+===================== ======================== ============================================ ================ ==========
+
+The banks of the free list and the queues of the ordering counts are copies of
+one generate body, so two of each are proved, and a third queue of the counts
+is proved because port 0's queues on VC0 also count broadcast copies.
+
+In formal.qm_barrier a barrier is judged against the retired and the enqueue
+counts, as :doc:`architecture` 1.5 specifies. The proof watches one engine of
+the whole queue manager and follows a request only while it stays the
+candidate it became at its enqueue. The link store's read data and grants are
+left free, so the other engines drop out and a fetched entry may hold any
+value. Nothing bounds the number of posted requests that pass a waiting
+candidate. In simulation the first property is
+checked for every request and completion queue of every engine, and the second
+for a queue picked at random each time the tracked requests are gone.
+
+formal.replay compares the store with a reference that keeps the end of each
+stored TLP by sequence number. Its window of three unacknowledged TLPs is what
+keeps the proof small. The pointers never read the replay RAM or the
+realigner, so the RAM's read data and the replay busy flag are left free. In
+simulation the same properties run with the window open to 4,095 TLPs on the
+store of every port, and the index is checked for the two oldest stored TLPs.
+
 The proofs assume the interface rules below, which the bound properties assert
 in simulation.
 
