@@ -143,7 +143,7 @@ that produced it; the targets are the statement of work's.
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
 | Worst setup slack at 450 MHz, slow corner, before layout: control slice | +194.7 ps | at least 0 | `make synth` |
 | Worst setup slack at 450 MHz, slow corner, before layout: port slice | +128.9 ps | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -145 ps on 146 endpoints | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -252.9 ps on 455 endpoints (786,612 cells) | at least 0 | `make synth` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model | 32,050 states, no error | no error | `make model` |
 | Planted faults | 30 drawn: 26 killed, 2 proved equivalent, 2 waived, no survivor | every one killed, proved or waived (two waivers at most) | `make mutants` |
