@@ -87,26 +87,28 @@ rows. A cell address is ``{bank[3:0], row[8:0]}``. Payload DW *k* of a TLP is
 placed in cell *k* / 8 at lane *k* mod 8, so the ingress realigns by the header length
 and the egress realigns back. Headers never occupy cells.
 
-The egress read engines register their read requests, and an engine that is
-refused presents the same request again in the next cycle. Up to eight reads
-and eight writes are placed in the banks each cycle. The banks that the writes
-of a cycle may use are chosen and registered one cycle earlier, from the bank
-ranking and the read requests already known then, and the reads of that cycle
-are granted only in the other banks. A write therefore never waits for a read
-while every bank has a free row (section 1.3.1). A write that still finds no
-bank waits in a four-cell FIFO of its port, and the wait is counted.
+The egress read engines register their read requests, and a requested bank is
+claimed by exactly one of them. The set of claimed banks is therefore the OR of
+the requests and is known at the start of the cycle. In that cycle each claimed
+bank is granted round-robin and the writes of the cycle are matched to
+unclaimed banks in three phases: tail-creating writes that cannot reuse their
+own tail bank take tail-free banks, then tail-creating writes that can, then
+all other writes. Within a phase a write prefers the bank with the most free
+rows. With at most eight reads and eight tails this always finds a bank for
+every write while no bank is full. A write that finds none waits in a
+four-cell FIFO of its port and is granted ahead of reads next cycle. The wait
+is counted.
 
-Grants and bank controls are registered before they reach a bank, so a bank
-never sees a read and a write in one access. The bank pipeline is given below
-for the reads and writes placed in cycle *n*.
+The matching reads registers only, and its result is registered before it
+reaches a bank. Reads and writes for one bank access are therefore decided
+together, one cycle ahead, on one claim vector, so a bank never sees both.
+The bank pipeline is given below for a request presented in cycle *n*.
 
 ======= =================================================================
 Cycle   Work
 ======= =================================================================
-*n* − 1 Bank choice: the write slots of cycle *n* are selected and
-        registered
-*n*     Write matching on the slots and read grants in the other banks;
-        grants, rows, write enables and write-data selects are registered
+*n*     Claims, read grants and write matching; grants, rows, write
+        enables and write-data selects are registered
 *n* + 1 Bank access from those registers; the granted cell is written
         from the head of its ingress FIFO, which is popped in this cycle
 *n* + 2 Read data reaches the engine from the RAM output, unregistered,
@@ -135,7 +137,7 @@ nullification or discarded, and never before the ingress has finished writing
 it. The ingress also writes each TLP's cell list into a per-entry copy beside
 the header store. Releasing a TLP only marks its entry, and each partition
 then drains the marked entries from that copy, one cell a cycle, into the free
-maps (section 1.3.2).
+maps (section 1.3.1).
 
 The header store has a partition of 256 entries per ingress port. An entry
 holds 20 bytes of header (the header with the digest, or with the single data
@@ -143,160 +145,7 @@ DW of a TLP bound for the internal function), the group 0 cells and the payload
 length. Each partition also has a link store with, per entry, the next entry of
 its queue and that entry's scheduling fields.
 
-1.3.1 Bank Choice
------------------
-
-The scheduler keeps a registered list of up to eight write slots for the next
-cycle. Each slot holds a bank number and a valid bit, and the slots are in rank
-order. In a cycle, writes are placed only in banks of valid slots, and reads
-only in the other banks. A bank in a valid slot is closed to reads for that
-cycle even when no write uses it.
-
-The bank ranking is a registered order of the 16 banks. Each cycle one
-odd-even transposition step moves it towards descending free rows, using free
-row counts that are two cycles old. The ranking is only a preference, so a
-stale or unsorted order never affects correctness, only which banks fill first.
-
-Read claims known a cycle ahead
-...............................
-
-The slots of cycle *n* are selected in cycle *n* − 1, before the read requests
-of cycle *n* are known. A request refused in *n* − 1 is presented again, unchanged,
-in *n*, because the engine holds it until it is granted. The scheduler therefore
-takes the bank of every request presented in *n* − 1 as claimed in *n*, whether
-or not that request is granted in *n* − 1. A granted request has ended by *n*, so
-its claim only narrows the choice of banks. A request presented for the first
-time in *n* is not known in *n* − 1, and it yields to the writes of *n* as
-described under read grants. Each of the eight engines requests at most one
-bank, so at most eight banks are claimed.
-
-Slot selection
-..............
-
-In cycle *n* − 1 a bank is eligible when it has a prefetched free row and is
-not claimed. The first eight eligible banks in rank order become slots 0 to 7
-of cycle *n*. When fewer than eight banks are eligible, only that many slots
-are valid. When a write asks in *n* − 1 while fewer than eight slots of *n* − 1
-are usable, the claims are ignored for this selection, so every bank with a
-prefetched row is eligible. A write is refused only in such a cycle (see
-below), so a refused write asks again in *n* and is placed ahead of the reads.
-Both lists, with and without the claims, are built in parallel from registers,
-and the condition, which needs only the slots and the prefetched rows, selects
-one of them at the input of the slot registers. The matching and the selection
-are therefore never in series in one cycle.
-
-The free map of each bank comes out of reset with rows 0 and 1 prefetched and the
-list comes out of reset empty. No ingress offers a cell in the first cycle after
-reset, so the empty list never refuses a write.
-
-Write matching
-..............
-
-In cycle *n* a slot is usable when it is valid and its bank still has a
-prefetched row. A write granted in *n* − 1 can take the last free row of a bank,
-which then leaves its slot unusable in *n*. The matching uses the current tails,
-which already include the grants of *n* − 1. A slot is tail-free when no port's
-tail cell is in its bank. A tail-creating write is the write of the last cell of
-a group of four that is not the last cell of its packet.
-
-The writes of cycle *n* are placed in the three groups below. Within a group,
-ports are served in ascending port number, and each takes the first slot in the
-order of its group that meets its rule and is not yet taken.
-
-===== ==================================================================
-Group Writes and the slots they take
-===== ==================================================================
-1     A tail-creating write whose own tail bank is a usable slot takes
-      that slot
-2     Every other tail-creating write takes a usable tail-free slot, in
-      rank order from slot 0
-3     Every write that creates no tail takes a usable slot that holds
-      another port's tail and is not taken by group 1, in rank order
-      from slot 0, and after those a usable tail-free slot, in rank
-      order from slot 7 upwards
-===== ==================================================================
-
-Group 1 and group 2 never compete, because a slot that holds a tail is not
-tail-free. Tails of different ports are in different banks, so no two writes of
-group 1 want the same slot. Group 3 counts its slots without waiting for the
-count of group 2, because the two fill the tail-free slots from opposite ends.
-A write of group 3 whose slot is taken by group 2 is refused, which can happen
-only when fewer than eight slots are usable. A write that finds no slot is
-refused. It stays at the head of its FIFO, its wait is counted, and it asks
-again in the next cycle.
-
-Read grants
-...........
-
-In cycle *n* the requests are grouped by bank. A bank in a valid slot grants
-none of them. Every other bank grants one of its requests, round robin over the
-engines. A refused request is presented again in *n* + 1 and was seen in *n*,
-so its bank is claimed for *n* + 1 and is not a slot then, unless the list of
-*n* + 1 is taken without claims. While every slot is usable, a read therefore
-waits at most one cycle for the writes, and otherwise only for other reads of
-its bank. When the claims are ignored, reads are still granted in every bank
-outside the slots, which includes every bank without a free row.
-
-Why no write waits
-..................
-
-Suppose every bank has a prefetched row in cycles *n* − 1 and *n*. At most
-eight banks are claimed, so at least eight are eligible, and all eight slots of
-*n* are valid and usable. Let *R*, *F* and *P* be the writes of groups 1, 2 and
-3, with *R* + *F* + *P* ≤ 8. The tail of a port in group 2 is not in a usable
-slot, so the tails in the slots belong to at most 8 − *F* ports, and at least
-*F* slots are tail-free. Group 2 is placed in the first *F* of them. Group 1
-takes *R* other slots, none of them tail-free. Let *H* slots hold a tail and
-not be taken by group 1, and *T* slots be tail-free, so *H* + *R* + *T* = 8.
-Group 3 takes the *H* slots first and then at most *P* − *H* ≤ 8 − *F* − *R* −
-*H* = *T* − *F* tail-free slots from slot 7 upwards, which group 2 leaves free.
-Every write is placed, whatever the reads and tails are.
-
-A write is refused only when fewer than eight slots are usable, which needs a
-bank without a prefetched row in *n* − 1 or *n*, that is, a full bank or one
-that gave its last row in *n* − 1. The ranking puts such banks last, so they
-are chosen only when fewer than eight better banks are eligible.
-
-The wait of a refused write has no bound when nine or more banks are full. With
-seven or fewer banks holding a free row, other ports' tails can sit in all of
-them. A tail-creating write whose own tail bank is full is then refused in every
-cycle until one of those packets ends, which can take 31 cycles for a 512-byte
-write. Its four-cell FIFO is full after about eight cycles at link rate, and a
-cell that arrives at a full FIFO is lost. While writes are refused every bank
-with a free row is a slot, so reads of those banks wait as well. The credits
-allow the whole buffer to fill, so this case is not excluded. It is listed as a
-known issue.
-
-Read rate
-.........
-
-A new read request whose bank is a slot waits one cycle, even when no write
-uses that slot. In the worst case every new request waits once, and an engine
-then reads one cell every two cycles. An engine needs 0.486 cells a cycle for
-256-byte writes (8 cells in 9 beats at 0.547 beats a cycle) and 0.515 for
-512-byte writes (16 cells in 17 beats). The margin therefore rests on the share
-of new requests that meet a slot, which stays well below one under permutation
-traffic. At zero load the first cell of a TLP is likely to sit in a slot when
-it is first read, which can add one cycle to the latency.
-
-Eight writes and eight reads
-............................
-
-In the example below every engine and every port is active. In cycle *n* − 1
-the engines request banks 0 to 7, the ranking is 15, 14 down to 0, and every
-bank has free rows. Banks 0 to 7 are claimed, so slots 0 to 7 of cycle *n* hold
-banks 15 down to 8. In cycle *n* all eight ports write. Port 0 has its tail in
-bank 15 and port 1 in bank 3, both create a tail, and ports 2 to 7 hold no tail
-and write plain cells. Port 0 takes slot 0 (bank 15) in group 1. Port 1's tail
-bank is not a slot, so in group 2 it takes the first tail-free slot, slot 1
-(bank 14). No slot holds another port's tail, so in group 3 port 2 takes slot 7
-(bank 8), port 3 slot 6 (bank 9) and so on up to port 7 in slot 2 (bank 13),
-and every write is granted. Suppose every request of *n* − 1 was granted and
-the engines now ask for banks 8 and 0 to 6. Engine 0 is refused because bank 8
-is a slot. The other seven are granted, and engine 0's bank 8 is claimed for
-*n* + 1.
-
-1.3.2 Cell Returns
+1.3.1 Cell Returns
 ------------------
 
 A release marks the TLP's entry in a pending map of its partition, one bit per
@@ -346,8 +195,8 @@ drain ends (section 1.4), so the cells counted never exceed the 4,096 reserved
 and 4,096 shared cells, which is the whole buffer, and the credits advertised
 stay backed. The header entry returns with the cells, and the header credit
 rules of section 1.4 keep an entry behind every advertised header credit. A
-write can still be refused only when a bank has no free row, as in section
-1.3.1, and not because returns lag.
+write can still wait only when no bank is left for it while banks are full,
+as described above, and not because returns lag.
 
 1.4 Buffer Accounting
 =====================

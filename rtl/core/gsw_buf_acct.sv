@@ -456,23 +456,6 @@ module gsw_buf_acct
   // Counters
   // ==========================================================================
 
-  // Cells leave the pool a cycle after their drain ends, which keeps the
-  // record read off the pool counter. The pool only looks full for longer.
-  logic [SHARED_W-1:0] shared_back_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shared_back_q <= '0;
-    end else begin
-      logic [SHARED_W-1:0] back;
-      back = '0;
-      for (int part = 0; part < NUM_PORTS; part++) begin
-        back += (freed[part] && freed_rec[part].in_shared) ? SHARED_W'(freed_rec[part].cells) : '0;
-      end
-      shared_back_q <= back;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shared_q  <= '0;
@@ -483,7 +466,9 @@ module gsw_buf_acct
         hdr_out_q[part] <= hdr_out_t'(HDR_TOTAL);
       end
     end else begin
-      shared_q <= shared_q + SHARED_W'(pool_add) - shared_back_q;
+      logic [SHARED_W-1:0] shared_next;
+      shared_next = shared_q;
+      shared_next = shared_next + SHARED_W'(pool_add);
       for (int part = 0; part < NUM_PORTS; part++) begin
         logic [RESERVE_W-1:0] end_cells;
         logic [RESERVE_W-1:0] rec_cells;
@@ -502,7 +487,10 @@ module gsw_buf_acct
                            - hdr_out_t'(end_credited[part])
                            + hdr_out_t'(end_hdr_now[part])
                            + hdr_out_t'(freed[part] && freed_rec[part].hdr_due);
+        shared_next = shared_next
+                      - ((freed[part] && freed_rec[part].in_shared) ? SHARED_W'(freed_rec[part].cells) : '0);
       end
+      shared_q <= shared_next;
     end
   end
 

@@ -29,7 +29,6 @@ module gsw_buf_free
 );
 
   localparam int unsigned CHUNK_BITS = 32;
-  localparam int unsigned CHUNKS     = ROWS / CHUNK_BITS;
   localparam int unsigned ROW_IDX_W  = $clog2(ROWS);
   localparam int unsigned BACK_W     = $clog2(NUM_FREE + 1);
 
@@ -77,53 +76,29 @@ module gsw_buf_free
     logic             keep_spare;
     logic             load;
     row_map_t         claim;
-    row_map_t         lowest;
 
-    // The lowest free row is found as a one-hot map, which clears the map
-    // without going through the row number, and is encoded beside it
-    logic [CHUNKS-1:0]     chunk_any;
-    logic [CHUNKS-1:0]     chunk_hot;
-    logic [CHUNK_BITS-1:0] chunk_bits;
-    logic [CHUNK_BITS-1:0] bit_hot;
+    gsw_buf_first #(
+      .WIDTH(ROWS),
+      .CHUNK(CHUNK_BITS)
+    ) u_first (
+      .bits_i (map_q[bank]),
+      .any_o  (any_free),
+      .index_o(first_free)
+    );
 
-    always_comb begin
-      for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-        chunk_any[chunk] = |map_q[bank][chunk*CHUNK_BITS+:CHUNK_BITS];
-      end
-      chunk_hot  = chunk_any & (~chunk_any + 1'b1);
-      chunk_bits = '0;
-      for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-        chunk_bits |= chunk_hot[chunk] ? map_q[bank][chunk*CHUNK_BITS+:CHUNK_BITS] : '0;
-      end
-      bit_hot = chunk_bits & (~chunk_bits + 1'b1);
-      for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-        lowest[chunk*CHUNK_BITS+:CHUNK_BITS] = chunk_hot[chunk] ? bit_hot : '0;
-      end
-      first_free = '0;
-      for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-        first_free |= chunk_hot[chunk] ? ROW_IDX_W'(chunk * CHUNK_BITS) : '0;
-      end
-      for (int position = 0; position < CHUNK_BITS; position++) begin
-        first_free |= bit_hot[position] ? ROW_IDX_W'(position) : '0;
-      end
-    end
-
-    assign any_free   = |chunk_any;
     assign keep_valid = take_i[bank] ? spare_valid_q[bank] : row_valid_q[bank];
     assign keep_row   = take_i[bank] ? spare_row_q[bank] : next_row_q[bank];
     assign keep_spare = !take_i[bank] && spare_valid_q[bank];
     assign load       = !keep_valid || !keep_spare;
-    assign claim      = load ? lowest : '0;
+    assign claim      = (load && any_free) ? (row_map_t'(1) << first_free) : '0;
 
-    // Rows 0 and 1 leave reset prefetched, so the bank choice made in the
-    // first cycle after reset already sees a free row in every bank
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        map_q[bank]         <= ~row_map_t'(3);
-        row_valid_q[bank]   <= 1'b1;
-        next_row_q[bank]    <= ROW_W'(0);
-        spare_valid_q[bank] <= 1'b1;
-        spare_row_q[bank]   <= ROW_W'(1);
+        map_q[bank]         <= '1;
+        row_valid_q[bank]   <= 1'b0;
+        next_row_q[bank]    <= '0;
+        spare_valid_q[bank] <= 1'b0;
+        spare_row_q[bank]   <= '0;
       end else begin
         map_q[bank] <= (map_q[bank] | returned[bank]) & ~claim;
         if (!keep_valid) begin

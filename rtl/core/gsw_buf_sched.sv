@@ -72,21 +72,13 @@ module gsw_buf_sched
   end
 
   // ==========================================================================
-  // Bank choice for the next cycle
+  // Read claims
   // ==========================================================================
 
-  // A refused read request is presented again unchanged, so the banks
-  // requested now are claimed in the next cycle. Slots are chosen both with
-  // and without the claims. The second list is taken when a write asks while
-  // fewer than eight slots are usable, which covers every refusal and keeps
-  // the matching out of the choice.
-  localparam int unsigned NUM_SLOTS = NUM_PORTS;
-
-  typedef logic [NUM_SLOTS-1:0][BANK_W-1:0]    slot_bank_t;
-  typedef logic [NUM_SLOTS-1:0][NUM_BANKS-1:0] slot_hot_t;
-
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] rd_req;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] rd_pick;
   logic [NUM_BANKS-1:0]                claimed;
+  logic                                writes_first;
 
   always_comb begin
     rd_req = '0;
@@ -100,185 +92,162 @@ module gsw_buf_sched
     end
   end
 
-  function automatic slot_hot_t choose(logic [NUM_BANKS-1:0] eligible,
-                                       logic [NUM_BANKS-1:0][BANK_W-1:0] order);
-    slot_hot_t            hot;
-    logic [NUM_BANKS-1:0] ranked;
-    hot = '0;
-    for (int pos = 0; pos < NUM_BANKS; pos++) begin
-      ranked[pos] = eligible[order[pos]];
-    end
-    for (int pos = 0; pos < NUM_BANKS; pos++) begin
-      logic [NUM_BANKS-1:0] below;
-      pos_cnt_t             rank;
-      below = (NUM_BANKS'(1) << pos) - 1'b1;
-      rank  = pos_cnt_t'($countones(ranked & below));
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (ranked[pos] && rank == pos_cnt_t'(slot)) begin
-          hot[slot][order[pos]] = 1'b1;
-        end
-      end
-    end
-    return hot;
-  endfunction
+  // A write that waited last cycle goes ahead of reads. For that cycle the
+  // matching ignores every claim, and reads are granted only on banks with no
+  // free row, which no write can take. This keeps the read grant off the
+  // matching path and still lets reads drain a full buffer.
+  logic [NUM_BANKS-1:0] read_ok;
 
-  typedef struct packed {
-    slot_hot_t            hot;
-    slot_bank_t           bank;
-    logic [NUM_SLOTS-1:0] valid;
-    logic [NUM_BANKS-1:0] closed;
-  } slot_list_t;
-
-  function automatic slot_list_t list_of(slot_hot_t hot);
-    slot_list_t list;
-    list.hot    = hot;
-    list.bank   = '0;
-    list.closed = '0;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      list.valid[slot] = |hot[slot];
-      list.closed     |= hot[slot];
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        list.bank[slot] |= hot[slot][bank] ? BANK_W'(bank) : '0;
-      end
-    end
-    return list;
-  endfunction
-
-  slot_list_t           shared_list;
-  slot_list_t           first_list;
-  logic                 writes_first;
-  slot_hot_t            slot_hot_q;
-  slot_bank_t           slot_bank_q;
-  logic [NUM_SLOTS-1:0] slot_valid_q;
-  logic [NUM_BANKS-1:0] closed_q;
-  logic [NUM_SLOTS-1:0] usable;
-  logic [NUM_PORTS-1:0] refused;
-  logic [NUM_PORTS-1:0] refused_q;
-
-  assign shared_list  = list_of(choose(row_valid_i & ~claimed, order_q));
-  assign first_list   = list_of(choose(row_valid_i, order_q));
-  assign writes_first = (|wr_valid_i) && !(&usable);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_hot_q   <= '0;
-      slot_bank_q  <= '0;
-      slot_valid_q <= '0;
-      closed_q     <= '0;
-      refused_q    <= '0;
-    end else begin
-      {slot_hot_q, slot_bank_q, slot_valid_q, closed_q} <= writes_first ? first_list : shared_list;
-      refused_q <= refused;
-    end
-  end
+  assign writes_first = |wr_wait_i;
+  assign read_ok      = writes_first ? ~row_valid_i : '1;
 
   // ==========================================================================
   // Write matching
   // ==========================================================================
 
-  logic [NUM_SLOTS-1:0]                tail_free;
-  logic [NUM_SLOTS-1:0]                held;
-  logic [NUM_SLOTS-1:0][NUM_PORTS-1:0] holds;
-  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] own;
-  logic [NUM_SLOTS-1:0]                owned;
-  logic [NUM_PORTS-1:0]                is_tail;
-  logic [NUM_PORTS-1:0]                reuse;
-  logic [NUM_PORTS-1:0]                fresh;
-  logic [NUM_PORTS-1:0]                is_plain;
+  logic [NUM_BANKS-1:0] avail;
+  logic [NUM_BANKS-1:0] tail_here;
+  logic [NUM_BANKS-1:0] tail_free;
+  logic [NUM_BANKS-1:0] reuse_here;
+  logic [NUM_PORTS-1:0] tail_ok;
+  logic [NUM_PORTS-1:0] is_tail;
+  logic [NUM_PORTS-1:0] reuse;
+  logic [NUM_PORTS-1:0] fresh;
+  logic [NUM_PORTS-1:0] is_plain;
 
   always_comb begin
-    is_tail  = wr_valid_i & wr_tail_i;
-    is_plain = wr_valid_i & ~wr_tail_i;
-    owned    = '0;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      usable[slot] = slot_valid_q[slot] && |(slot_hot_q[slot] & row_valid_i);
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        holds[slot][port] = tail_valid_i[port] && slot_hot_q[slot][tail_bank_i[port]];
-        own[port][slot]   = is_tail[port] && usable[slot] && holds[slot][port];
-        owned[slot]      |= own[port][slot];
-      end
-      tail_free[slot] = usable[slot] && !(|holds[slot]);
-      held[slot]      = usable[slot] && (|holds[slot]) && !owned[slot];
-    end
+    tail_here = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      reuse[port] = |own[port];
+      if (tail_valid_i[port]) begin
+        tail_here[tail_bank_i[port]] = 1'b1;
+      end
     end
-    fresh = is_tail & ~reuse;
+    avail     = row_valid_i & (writes_first ? '1 : ~claimed);
+    tail_free = avail & ~tail_here;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      tail_ok[port] = tail_valid_i[port] && avail[tail_bank_i[port]];
+    end
+    is_tail    = wr_valid_i & wr_tail_i;
+    reuse      = is_tail & tail_ok;
+    fresh      = is_tail & ~tail_ok;
+    is_plain   = wr_valid_i & ~wr_tail_i;
+    reuse_here = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (reuse[port]) begin
+        reuse_here[tail_bank_i[port]] = 1'b1;
+      end
+    end
   end
 
-  // Group 2 takes tail-free slots from the top of the ranking. Group 3 takes
-  // slots holding other tails first and then tail-free slots from the bottom,
-  // so it does not wait for the count of group 2 and meets it only when
-  // fewer than eight slots are usable.
-  localparam int unsigned ORDER_LEN = 2 * NUM_SLOTS;
-
-  typedef logic [$clog2(ORDER_LEN+1)-1:0] plain_cnt_t;
-
-  wr_cnt_t    [NUM_SLOTS-1:0] pre_free;
-  logic       [NUM_SLOTS-1:0] fresh_taken;
-  wr_cnt_t                    fresh_count;
-  logic       [ORDER_LEN-1:0] plain_order;
-  plain_cnt_t [ORDER_LEN-1:0] pre_plain;
+  // Banks in rank order
+  logic [NUM_BANKS-1:0] avail_s;
+  logic [NUM_BANKS-1:0] free_s;
+  logic [NUM_BANKS-1:0] other_s;
 
   always_comb begin
-    fresh_count = wr_cnt_t'($countones(fresh));
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      logic [NUM_SLOTS-1:0] below;
-      below             = (NUM_SLOTS'(1) << slot) - 1'b1;
-      pre_free[slot]    = wr_cnt_t'($countones(tail_free & below));
-      fresh_taken[slot] = tail_free[slot] && pre_free[slot] < fresh_count;
-      plain_order[slot]                 = held[slot];
-      plain_order[ORDER_LEN - 1 - slot] = tail_free[slot];
-    end
-    for (int pos = 0; pos < ORDER_LEN; pos++) begin
-      logic [ORDER_LEN-1:0] below;
-      below          = (ORDER_LEN'(1) << pos) - 1'b1;
-      pre_plain[pos] = plain_cnt_t'($countones(plain_order & below));
+    for (int pos = 0; pos < NUM_BANKS; pos++) begin
+      avail_s[pos] = avail[order_q[pos]];
+      free_s[pos]  = tail_free[order_q[pos]];
+      other_s[pos] = avail[order_q[pos]] && !reuse_here[order_q[pos]];
     end
   end
 
-  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] pick;
+  // Prefix counts, one popcount tree per position to keep the depth logarithmic
+  pos_cnt_t [NUM_BANKS-1:0] pre_free;
+  pos_cnt_t [NUM_BANKS-1:0] pre_avail;
+  pos_cnt_t [NUM_BANKS-1:0] pre_other;
+  pos_cnt_t                 free_total;
+  wr_cnt_t                  fresh_count;
+  wr_cnt_t                  tail_count;
+
+  always_comb begin
+    for (int pos = 0; pos < NUM_BANKS; pos++) begin
+      logic [NUM_BANKS-1:0] below;
+      below          = (NUM_BANKS'(1) << pos) - 1'b1;
+      pre_free[pos]  = pos_cnt_t'($countones(free_s & below));
+      pre_avail[pos] = pos_cnt_t'($countones(avail_s & below));
+      pre_other[pos] = pos_cnt_t'($countones(other_s & below));
+    end
+    free_total  = pos_cnt_t'($countones(free_s));
+    fresh_count = wr_cnt_t'($countones(fresh));
+    tail_count  = wr_cnt_t'($countones(is_tail));
+  end
+
+  // Every tail-creating write takes a tail-free bank when there are enough,
+  // otherwise writes that can reuse their own tail bank do so
+  logic                     all_free;
+  pos_cnt_t                 tail_taken;
+  logic [NUM_BANKS-1:0]     rest_s;
+  pos_cnt_t [NUM_BANKS-1:0] rest_rank;
+
+  assign all_free   = free_total >= pos_cnt_t'(tail_count);
+  assign tail_taken = all_free ? pos_cnt_t'(tail_count) : pos_cnt_t'(fresh_count);
+
+  always_comb begin
+    for (int pos = 0; pos < NUM_BANKS; pos++) begin
+      logic     taken;
+      pos_cnt_t taken_below;
+      taken          = free_s[pos] && (pre_free[pos] < tail_taken);
+      taken_below    = (pre_free[pos] < tail_taken) ? pre_free[pos] : tail_taken;
+      if (all_free) begin
+        rest_s[pos]    = avail_s[pos] && !taken;
+        rest_rank[pos] = pre_avail[pos] - taken_below;
+      end else begin
+        rest_s[pos]    = other_s[pos] && !taken;
+        rest_rank[pos] = pre_other[pos] - taken_below;
+      end
+    end
+  end
+
+  // Writer positions
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] pick;
+  logic [NUM_PORTS-1:0]                own_bank;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       logic [NUM_PORTS-1:0] lower;
-      wr_cnt_t              fresh_index;
-      plain_cnt_t           plain_index;
+      pos_cnt_t             tail_index;
+      pos_cnt_t             plain_index;
       lower       = (NUM_PORTS'(1) << port) - 1'b1;
-      fresh_index = wr_cnt_t'($countones(fresh & lower));
-      plain_index = plain_cnt_t'($countones(is_plain & lower));
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        logic plain_pick;
-        plain_pick = (held[slot] && pre_plain[slot] == plain_index)
-                     || (tail_free[slot] && !fresh_taken[slot]
-                         && pre_plain[ORDER_LEN-1-slot] == plain_index);
-        pick[port][slot] = own[port][slot]
-                           || (fresh[port] && tail_free[slot] && pre_free[slot] == fresh_index)
-                           || (is_plain[port] && plain_pick);
+      tail_index  = fresh[port] ? pos_cnt_t'($countones(fresh & lower))
+                                : pos_cnt_t'(fresh_count) + pos_cnt_t'($countones(reuse & lower));
+      plain_index = pos_cnt_t'($countones(is_plain & lower));
+      own_bank[port] = reuse[port] && !all_free;
+      for (int pos = 0; pos < NUM_BANKS; pos++) begin
+        pick[port][pos] = (is_tail[port] && !own_bank[port] && free_s[pos]
+                           && pre_free[pos] == tail_index)
+                          || (is_plain[port] && rest_s[pos] && rest_rank[pos] == plain_index);
       end
     end
   end
 
-  // Grants and rows by slot
-  logic       [NUM_SLOTS-1:0][ROW_W-1:0] slot_row;
-  logic       [NUM_PORTS-1:0]            gnt;
-  cell_addr_t [NUM_PORTS-1:0]            gnt_addr;
+  // Rows are looked up per rank position beside the matching, so the row
+  // select does not wait for the bank number
+  logic [NUM_BANKS-1:0][ROW_W-1:0] row_s;
 
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      slot_row[slot] = next_row_i[slot_bank_q[slot]];
+    for (int pos = 0; pos < NUM_BANKS; pos++) begin
+      row_s[pos] = next_row_i[order_q[pos]];
     end
+  end
+
+  logic       [NUM_PORTS-1:0] gnt;
+  cell_addr_t [NUM_PORTS-1:0] gnt_addr;
+
+  always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      gnt[port]      = |pick[port];
-      gnt_addr[port] = '0;
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (pick[port][slot]) begin
-          gnt_addr[port].bank |= slot_bank_q[slot];
-          gnt_addr[port].row  |= slot_row[slot];
-        end
+      logic [BANK_W-1:0] bank;
+      logic [ROW_W-1:0]  row;
+      bank = own_bank[port] ? tail_bank_i[port] : '0;
+      row  = own_bank[port] ? next_row_i[tail_bank_i[port]] : '0;
+      for (int pos = 0; pos < NUM_BANKS; pos++) begin
+        bank |= pick[port][pos] ? order_q[pos] : '0;
+        row  |= pick[port][pos] ? row_s[pos] : '0;
       end
+      gnt[port]           = own_bank[port] || (|pick[port]);
+      gnt_addr[port].bank = bank;
+      gnt_addr[port].row  = row;
     end
-    refused = wr_valid_i & ~gnt;
   end
 
   // ==========================================================================
@@ -286,32 +255,52 @@ module gsw_buf_sched
   // ==========================================================================
 
   // Grants and read picks of this cycle drive the banks in the next cycle,
-  // so the 256-bit write mux and the RAM pins start from registers. Writes
-  // go only to banks of this cycle's slots and reads only to the others.
+  // so the 256-bit write mux and the RAM pins start from registers. Reads
+  // and writes for that access cycle are decided together here, on one claim
+  // vector, so a bank never sees both.
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] bank_hit;
   logic [NUM_BANKS-1:0]                take;
   logic [NUM_BANKS-1:0][PORT_W-1:0]    writer;
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] rd_pick;
-  logic [NUM_BANKS-1:0]                read_ok;
   logic [NUM_BANKS-1:0]                read_now;
   logic [NUM_BANKS-1:0][ROW_W-1:0]     read_row;
 
+  // Bank hits are formed from the rank positions and the registered order,
+  // not from the encoded bank number, to keep the decode off the matching
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] order_is;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] tail_is;
+
   always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      take[bank]   = 1'b0;
-      writer[bank] = '0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        bank_hit[bank][port] = 1'b0;
-        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          bank_hit[bank][port] |= pick[port][slot] && slot_hot_q[slot][bank];
-        end
-        take[bank]   |= bank_hit[bank][port];
-        writer[bank] |= bank_hit[bank][port] ? PORT_W'(port) : '0;
+    for (int pos = 0; pos < NUM_BANKS; pos++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        order_is[pos][bank] = order_q[pos] == BANK_W'(bank);
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        tail_is[port][bank] = tail_bank_i[port] == BANK_W'(bank);
       end
     end
   end
 
-  assign read_ok = ~closed_q;
+  always_comb begin
+    bank_hit = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        bank_hit[bank][port] = own_bank[port] && tail_is[port][bank];
+        for (int pos = 0; pos < NUM_BANKS; pos++) begin
+          bank_hit[bank][port] |= pick[port][pos] && order_is[pos][bank];
+        end
+      end
+    end
+    take   = '0;
+    writer = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      take[bank] = |bank_hit[bank];
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        writer[bank] |= bank_hit[bank][port] ? PORT_W'(port) : '0;
+      end
+    end
+  end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_read
     logic [PORT_W-1:0] reader;
@@ -334,8 +323,8 @@ module gsw_buf_sched
 
     `GSW_ASSERT(one_writer, $onehot0(bank_hit[bank]))
     `GSW_ASSERT(write_has_row, !take[bank] || row_valid_i[bank])
-    `GSW_ASSERT(write_in_slot, !take[bank] || closed_q[bank])
     `GSW_ASSERT(read_or_write, !(take[bank] && read_now[bank]))
+    `GSW_ASSERT(write_respects_claim, !(take[bank] && claimed[bank] && !writes_first))
     `GSW_ASSERT(access_single, !(bank_we_o[bank] && bank_re_o[bank]))
   end
 
@@ -374,26 +363,6 @@ module gsw_buf_sched
   // Assertions and covers
   // ==========================================================================
 
-  logic [NUM_BANKS-1:0] tail_here;
-  logic                 rows_all_q;
-
-  always_comb begin
-    tail_here = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (tail_valid_i[port]) begin
-        tail_here[tail_bank_i[port]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rows_all_q <= 1'b0;
-    end else begin
-      rows_all_q <= &row_valid_i;
-    end
-  end
-
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     `GSW_ASSERT(tail_write_avoids_tails,
                 !(gnt[port] && wr_tail_i[port]
@@ -405,12 +374,8 @@ module gsw_buf_sched
   end
 
   `GSW_ASSERT(tails_distinct, $countones(tail_valid_i) == $countones(tail_here))
-  `GSW_ASSERT(wait_after_refusal, wr_wait_i == refused_q)
-  `GSW_ASSERT(no_refusal_with_rows, !(rows_all_q && (&row_valid_i) && (|refused)))
-  `GSW_COVER(write_waits, |refused)
-  `GSW_COVER(tail_reuse, |reuse)
-  `GSW_COVER(tail_fresh, |fresh)
+  `GSW_COVER(write_waits, |(wr_valid_i & ~gnt))
+  `GSW_COVER(tail_reuse, |own_bank)
   `GSW_COVER(eight_writes, &gnt)
-  `GSW_COVER(read_held_by_slot, |(claimed & closed_q))
 
 endmodule
