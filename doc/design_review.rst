@@ -178,16 +178,16 @@ the README and the known issues.
 |      | discarded, so it was counted twice and its   |           | port is contained.                           | copy                               |
 |      | queue could be popped twice.                 |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| B1   | The slot list of the registered bank choice  | medium    | Both slot lists, with and without the read   | make synth (paths of               |
-|      | depended on a refusal by the matching of the |           | claims, are built in parallel. The list      | gsw_buf_sched); full_buffer        |
-|      | same cycle, which put the matching and the   |           | without claims is taken when a write asks    | (buffer unit)                      |
-|      | slot selection in series.                    |           | while fewer than eight slots are usable,     |                                    |
-|      |                                              |           | which covers every refusal and needs no      |                                    |
-|      |                                              |           | result of the matching.                      |                                    |
+| B1   | The slot list of the registered bank choice  | medium    | The registered bank choice was withdrawn.    | full_buffer and bad_discard        |
+|      | depended on a refusal by the matching of the |           | Built with both slot lists in parallel, its  | (buffer unit, Verilator runs);     |
+|      | same cycle, which put the matching and the   |           | refused writes overflowed the four-cell      | make synth                         |
+|      | slot selection in series.                    |           | ingress FIFO (assertion cell_fifo_room), so  |                                    |
+|      |                                              |           | the writes are matched in the cycle of the   |                                    |
+|      |                                              |           | access again, as in R4.                      |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| B2   | With nine or more banks full, a              | low       | None. The bound and the loss are stated in   | No test yet (tails placed in the   |
-|      | tail-creating write whose own tail bank is   |           | the specification and the case is a known    | last banks with free rows)         |
-|      | full can be refused until another port's     |           | issue.                                       |                                    |
+| B2   | With nine or more banks full, a              | low       | Withdrawn with the registered bank choice,   | full_buffer and bad_discard        |
+|      | tail-creating write whose own tail bank is   |           | which alone could refuse a write while banks | (buffer unit)                      |
+|      | full can be refused until another port's     |           | had free rows.                               |                                    |
 |      | packet ends, up to 31 cycles, and its        |           |                                              |                                    |
 |      | four-cell FIFO overflows.                    |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
