@@ -511,15 +511,14 @@ The targets and the results are given below (``make coverage``).
 ============== ================ =====================
 Check          Target           Measured
 ============== ================ =====================
-Lines          at least 90%     97.4% of 4,753
-Branches       at least 90%     93.7% of 1,665
-Cover points   every one hit    57 of 68
+Lines          at least 90%     97.6% of 4,742
+Branches       at least 90%     94.2% of 1,642
+Cover points   every one hit    70 of 70
 ============== ================ =====================
 
-These figures are from the last full run of ``make coverage``, before the
-directed tests of the cover-point table were added. Each of those tests was run
-alone in Verilator and hits its points, but the merged figure has not been
-measured again.
+These figures are from the last full run of ``make coverage``, which came just
+before the registered write bank choice of ``gsw_buf_sched`` was withdrawn, so
+the lines and branches of that file are those of the withdrawn version.
 
 A run without its coverage file, a merge that fails or a line of the merged
 file that cannot be read fails the check as well. The table per file and the

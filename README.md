@@ -99,9 +99,9 @@ unit, because both are past 40,000 cells and have no size parameter. The units
 are listed in `syn/pnr.mk`, which also gives the reduced sizes at which the
 free maps, the buffer accounting and the data banks are laid out. The header
 store (41,972 cells) has no size parameter and is laid out at full size. A
-repeated unit is laid out once. Every unit is laid out, timed at both corners
+repeated unit is laid out once. Each unit is laid out, timed at both corners
 and proved equal to its RTL, from one configuration (`syn/pnr/config.mk`) and
-one SDC (`syn/gsw.sdc`). The ports of a unit are timed against a virtual clock
+one SDC (`syn/gsw.sdc`), and the measured results below say which passed. The ports of a unit are timed against a virtual clock
 that follows the arrival of the clock at the unit's registers once the tree
 is built, because the neighbouring register sits behind the same tree. A unit
 still past 40,000 cells is synthesized and reported as a failure. The tools
@@ -133,41 +133,48 @@ that produced it; the targets are the statement of work's.
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
-| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.80% (worst port, worst start) | at least 97% | `make test` (throughput) |
-| Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | 99.98% (worst port, worst start) | none | `make test` (throughput_64b) |
+| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.79% (worst port, worst start) | at least 97% | `make test` (throughput) |
+| Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | 99.97% (worst port, worst start) | none | `make test` (throughput_64b) |
 | Egress beats carrying TLP bytes, 512-byte writes from seven ports to port 3, then to port 0 | 99.55% (worst egress, worst start) | none | `make test` (fanin_512) |
 | Zero-load latency, first ingress beat to first egress beat, payloads of 4, 64, 256 and 512 bytes | 36, 40, 45 and 44 cycles; 45 worst (worst start) | at most 48 | `make test` (latency) |
-| Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 99.09% (worst start) | at least 90% | `make test` (lcrc_throughput) |
-| Egress beats carrying TLP bytes with Acks 1 us late | 99.21% (worst start) | at least 97% | `make test` (replay_window) |
+| Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 99.08% (worst start) | at least 90% | `make test` (lcrc_throughput) |
+| Egress beats carrying TLP bytes with Acks 1 us late | 99.38% (worst start) | at least 97% | `make test` (replay_window) |
 | Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC | the same | `make test` (credit_example) |
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
-| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +194.7 ps | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +128.9 ps | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -252.9 ps on 455 endpoints (786,612 cells) | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +194.7 ps (not run again since the configuration write merge moved into a package) | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +128.9 ps (not run again since the transmit start was tied to DL_Active) | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -160.6 ps on 540 endpoints (787,411 cells) | at least 0 | `make synth` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model | 32,050 states, no error | no error | `make model` |
 | Planted faults | 30 drawn: 26 killed, 2 proved equivalent, 2 waived, no survivor | every one killed, proved or waived (two waivers at most) | `make mutants` |
-| Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts, queue candidates' barriers and replay store | 9 of 10 proved, all full (none bounded); the candidates' barriers fail on the present refresh, as the known issues state | every proof complete | `make formal` |
+| Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 11 of 11 proved, all full (none bounded) | every proof complete | `make formal` |
 | Layout of the port and buffer-and-queue slices, unit by unit, at both corners | 16 of 18 units routed with no violation, setup and hold met and proved equal to their RTL (14 of them before the ports were timed against the virtual clock); `gsw_hdr_store` fails with 10,382 router violations at best and `gsw_buf_acct` with 6,008 and open nets | every unit | `make pnr-<unit>` |
-| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 541,307 cells), the core slice (793,498) and the control slice (79,612) | passes | `make gate` |
-| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.4% of lines, 93.7% of branches, 57 of 68 cover points | 90%, 90%, every cover point | `make coverage` |
+| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 541,307 cells), the core slice (793,498) and the control slice (79,612), on the RTL before the last changes to the queue manager, egress and port units | passes | `make gate` |
+| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.6% of lines, 94.2% of branches, 70 of 70 cover points | 90%, 90%, every cover point | `make coverage` |
 
 Each top-level test runs from a four-state start and from a random start state,
-and the worst of the two is given. `.ci/run` on a clean clone with an empty
-HOME took 37 minutes on eight cores: lint and elaboration of every build,
-every unit and top-level test in the simulator and in Verilator, the
-top-level tests again from a random start, the root-complex test, coverage,
-the proofs and the planted faults. It counted 343 passed and 0 failed, with
-seven failures that the known issues list (lcrc_replay, throughput_64b from
-the random start and in Verilator, random_mix_err in Verilator, two runs
-without a coverage file, the cover points and planted fault 31) and two waived
-planted faults. That run came before each simulator run was held to one
-thread and the checks were rescheduled, and the whole run has not been timed
-since. The misses above, the known faults and the parts not yet built are
-listed in the known issues.
+and the worst of the two is given. The traffic figures and the worked example
+were measured in the simulator on this tree. `.ci/run` on a clean clone with an
+empty HOME took 42.7 minutes on eight cores, against the half hour aimed at:
+lint and elaboration of every build, every unit and top-level test in the
+simulator and in Verilator, the top-level tests again from a random start, the
+root-complex test, coverage, the proofs and the planted faults. It counted 426
+passed and 8 failed, on the tree just before the registered write bank choice
+was withdrawn. The failures were the Verilator runs of the buffer unit tests
+full_buffer and bad_discard, which that bank choice broke and which pass
+again on this tree, their two missing coverage files, and five planted faults
+whose lines had moved. Those five were moved to their lines and run again
+against their test, which kills each of them. The coverage figures above come
+from that run. The misses above, the known faults and the parts not yet built
+are listed in the known issues.
 `make pnr` was run unit by unit (`make pnr-<unit>`) and `make gate` slice by
-slice, not in one call. The logic of the slices outside the units is not laid
+slice, not in one call, and neither has been run again since the queue
+manager, egress and port units last changed. The logic of the slices outside the units is not laid
 out.
+
+This tree is not release 1.0. The buffer-and-queue slice misses 450 MHz, two
+units of it do not route clean, and CI takes longer than aimed at, as the known
+issues state.
 
 ## Known issues
 
