@@ -390,6 +390,12 @@ link store read that refills the successor is made in the next cycle. An
 enqueue whose entry lands in one of the two positions is written into that
 register directly.
 
+The successor register, its bypasses and the rules below that involve it are
+not yet built. In the present RTL an issue starts the link store read of the
+next entry and the candidate waits for its answer, so one queue issues less
+often than this section states. The final issue stage, the single flush
+register and the barrier judgement are built as specified.
+
 The registers of one queue in the queue manager are listed below.
 
 =================== ===========================================================
