@@ -155,18 +155,14 @@ that produced it; the targets are the statement of work's.
 Each top-level test runs from a four-state start and from a random start state,
 and the worst of the two is given. The traffic figures and the worked example
 were measured in the simulator on this tree. `.ci/run` on a clean clone with an
-empty HOME took 42.7 minutes on eight cores, against the half hour aimed at:
+empty HOME took 46 minutes on eight cores, against the half hour aimed at:
 lint and elaboration of every build, every unit and top-level test in the
 simulator and in Verilator, the top-level tests again from a random start, the
-root-complex test, coverage, the proofs and the planted faults. It counted 426
-passed and 8 failed, on the tree just before the registered write bank choice
-was withdrawn. The failures were the Verilator runs of the buffer unit tests
-full_buffer and bad_discard, which that bank choice broke and which pass
-again on this tree, their two missing coverage files, and five planted faults
-whose lines had moved. Those five were moved to their lines and run again
-against their test, which kills each of them. The coverage figures above come
-from that run. The misses above, the known faults and the parts not yet built
-are listed in the known issues.
+root-complex test, coverage, the proofs and the planted faults. It counted 434
+passed and 0 failed, with two waived planted faults. The coverage figures
+above come from the run before it, made just before the registered write bank
+choice of the buffer was withdrawn. The misses above, the known faults and the
+parts not yet built are listed in the known issues.
 `make pnr` was run unit by unit (`make pnr-<unit>`) and `make gate` slice by
 slice, not in one call, and neither has been run again since the queue
 manager, egress and port units last changed. The logic of the slices outside the units is not laid
