@@ -732,3 +732,27 @@ Header RAMs             8 x 256 x entry                One write and one read pe
 Partition link stores   8 x 256 x (next + successor)   One write and one read per cycle
 Replay RAMs             8 x 256 x 256                  One access per cycle
 ======================= ============================== =====================================
+
+A read of either wrapper returns its word in the cycle after the read enable.
+The word of ``gsw_ram_1r1w`` is valid in that cycle only, and a read of the
+address written in the same cycle returns the old word. The word of
+``gsw_ram_sp`` is held until its next read.
+
+A ``gsw_ram_1r1w`` over 4,096 bits is built from two copies of single-port
+macros. A write goes to the copy that the read of the same cycle leaves idle,
+and a table of one register an address records which copy holds the newest
+word. The table is read in the cycle of the read, so the read latency stays one
+cycle. The macro is the one that stores the fewest spare bits, and a tie goes to
+the wider macro. The table below gives the macros of each such RAM at full size.
+
+========================= ================ ================== ====== ==========
+RAM                       Organisation     Macro              Macros Area (um2)
+========================= ================ ================== ====== ==========
+Header RAMs               8 x 256 x 255    fakeram7_256x256   16     44,030
+Accounting records        8 x 256 x 18     fakeram7_256x32    16     5,504
+Cell lists                32 x 256 x 52    fakeram_256x64     64     44,030
+Partition link stores     8 x 256 x 44     fakeram_256x64     16     11,008
+Broadcast counts          1 x 256 x 96     fakeram7_256x32    6      2,064
+Replay end index          8 x 512 x 12     fakeram_512x8      32     5,504
+========================= ================ ================== ====== ==========
+

@@ -30,10 +30,6 @@ PNR_PARAMS_gsw_buf_free  := ROWS=128
 PNR_PARAMS_gsw_buf_acct  := PARTS=4
 PNR_PARAMS_gsw_buf_banks := CELL_BITS=128
 
-# The header store has no size parameter and is only just past the limit,
-# so it is laid out at full size.
-PNR_LIMIT_gsw_hdr_store := 45000
-
 pnr_slice = $(if $(filter $(1),$(PNR_PORT_UNITS)),gsw_port,gsw_core)
 
 GATE_SLICES    := gsw_port gsw_core gsw_ctrl
@@ -70,7 +66,7 @@ pnr:
 	@$(ROOT)/syn/pnr/summary.sh $(PNR_BUILD) $(GATE_BUILD) $(PNR_UNITS)
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@PNR_PARAMS="$(PNR_PARAMS_$*)" PNR_CELL_LIMIT=$(or $(PNR_LIMIT_$*),40000) \
+	@PNR_PARAMS="$(PNR_PARAMS_$*)" PNR_CELL_LIMIT=40000 \
 	  $(PNR_RUN) $(ROOT)/rtl/$(call pnr_slice,$*).f $* $(PNR_CONFIG) $(PNR_BUILD)/$* \
 	  > /dev/null || true
 	@$(PNR_EQ_RUN) $(PNR_BUILD)/$* $* > /dev/null || true

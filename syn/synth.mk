@@ -12,7 +12,8 @@ SYNTH_BUILD    := $(BUILD)/syn
 # ----------------------------------------------------------------------------
 ASAP7_DIR      ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR  := $(ASAP7_DIR)/lib/NLDM
-ASAP7_MACROS   := fakeram7_256x256 fakeram7_128x64 fakeregfile_128x64
+ASAP7_MACROS   := fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 \
+                  fakeram7_128x64 fakeram_512x8
 
 export SYNTH_LIBS       := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz \
                              INVBUF_RVT_SS_nldm_220122.lib.gz \

@@ -20,6 +20,40 @@ module gsw_ram_1r1w #(
   // Synthesis defines GSW_RAM_MACROS and takes arrays over this size as macros
   localparam int unsigned MACRO_MIN_BITS = 4096;
   localparam bit USE_MACROS = (DEPTH * WIDTH) > MACRO_MIN_BITS;
+
+  // Single-port macros
+  // Every macro has the same area a bit, so the tiling that stores the
+  // fewest macro bits is the smallest; a tie goes to the fewer macros.
+  localparam int unsigned MACRO_TYPES   = 5;
+  localparam int unsigned MACRO_256X256 = 0;
+  localparam int unsigned MACRO_256X128 = 1;
+  localparam int unsigned MACRO_256X64  = 2;
+  localparam int unsigned MACRO_256X32  = 3;
+  localparam int unsigned MACRO_512X8   = 4;
+  localparam int unsigned MACRO_DEPTHS[MACRO_TYPES] = '{256, 256, 256, 256, 512};
+  localparam int unsigned MACRO_WIDTHS[MACRO_TYPES] = '{256, 128, 64, 32, 8};
+
+  function automatic int unsigned pick_macro(int unsigned depth, int unsigned width);
+    int unsigned best;
+    int unsigned best_bits;
+    int unsigned best_count;
+    best       = 0;
+    best_bits  = '1;
+    best_count = '1;
+    for (int macro = 0; macro < MACRO_TYPES; macro++) begin
+      int unsigned count;
+      int unsigned bits;
+      count = ((depth + MACRO_DEPTHS[macro] - 1) / MACRO_DEPTHS[macro])
+            * ((width + MACRO_WIDTHS[macro] - 1) / MACRO_WIDTHS[macro]);
+      bits  = count * MACRO_DEPTHS[macro] * MACRO_WIDTHS[macro];
+      if (bits < best_bits || (bits == best_bits && count < best_count)) begin
+        best       = macro;
+        best_bits  = bits;
+        best_count = count;
+      end
+    end
+    return best;
+  endfunction
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
@@ -27,8 +61,8 @@ module gsw_ram_1r1w #(
   // --------------------------------------------------------------------------
   // Behavioural array
   // --------------------------------------------------------------------------
+  // A read of the address written in the same cycle returns the old word
   if (!USE_MACROS) begin : g_array
-    // A read of the address written in the same cycle returns the old word
     logic [WIDTH-1:0] mem_q[DEPTH];
 
     always_ff @(posedge clk_i) begin
@@ -43,122 +77,151 @@ module gsw_ram_1r1w #(
 `ifdef GSW_RAM_MACROS
 
   // --------------------------------------------------------------------------
-  // Register file tiles
+  // Two single-port copies
   // --------------------------------------------------------------------------
-  // Narrow words are packed several to a macro row under the write mask.
+  // The write goes to the copy that the read of the same cycle leaves idle,
+  // and a table of one bit an address records which copy holds the newest
+  // word. The table is read in the cycle of the read, so no cycle is added.
   else begin : g_macro
-    localparam int unsigned MACRO_WIDTH  = 64;
-    localparam int unsigned MACRO_DEPTH  = 128;
+    localparam int unsigned COPIES       = 2;
+    localparam int unsigned MACRO        = pick_macro(DEPTH, WIDTH);
+    localparam int unsigned MACRO_DEPTH  = MACRO_DEPTHS[MACRO];
+    localparam int unsigned MACRO_WIDTH  = MACRO_WIDTHS[MACRO];
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned PACK         = (WIDTH <= 8)  ? 8 :
-                                           (WIDTH <= 16) ? 4 :
-                                           (WIDTH <= 32) ? 2 : 1;
-    localparam int unsigned LANE_BITS    = $clog2(PACK);
-    localparam int unsigned LANE_W       = (PACK > 1) ? LANE_BITS : 1;
-    localparam int unsigned ROWS         = (DEPTH + PACK - 1) / PACK;
-    localparam int unsigned TILE_ROWS    = (ROWS + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned TILE_COLS    = (PACK * WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned TILE_ROWS    = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned TILE_COLS    = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROW_W        = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
     localparam int unsigned SPAN         = TILE_COLS * MACRO_WIDTH;
-    localparam int unsigned TILE_SHIFT   = LANE_BITS + MACRO_ADDR_W;
 
-    logic                    wr_pend_q;
-    logic [ADDR_W-1:0]       wr_addr_q;
-    logic [WIDTH-1:0]        wr_data_q;
-    logic [LANE_W-1:0]       wr_lane;
-    logic [SPAN-1:0]         wmask_next;
-    logic [SPAN-1:0]         wmask_q;
+    logic [DEPTH-1:0]        newest_q;
+    logic                    rd_copy;
+    logic                    wr_copy;
+    logic [MACRO_ADDR_W-1:0] rd_macro_addr;
     logic [MACRO_ADDR_W-1:0] wr_macro_addr;
+    logic [ROW_W-1:0]        rd_row;
     logic [ROW_W-1:0]        wr_row;
     logic [SPAN-1:0]         wdata_span;
-    logic                    rd_hit;
-    logic [LANE_W-1:0]       rd_lane;
-    logic [MACRO_ADDR_W-1:0] rd_macro_addr;
-    logic [ROW_W-1:0]        rd_row;
-    logic [SPAN-1:0]         rdata_span[1 << ROW_W];
+    logic [SPAN-1:0]         rdata_span[COPIES][1 << ROW_W];
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [SPAN-1:0]         read_span;
-    logic                    fresh_q;
-    logic [ROW_W-1:0]        rd_row_q;
-    logic [LANE_W-1:0]       rd_lane_q;
-    logic [WIDTH-1:0]        word_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                    copy_q;
+    logic [ROW_W-1:0]        row_q;
 
-    // Lane mask
-    assign wr_lane = LANE_W'(wr_addr_i & ADDR_W'(PACK - 1));
+    // Copy choice
+    // With no read the write takes copy 0; the enable gates the table output
+    // so that an idle read address never steers the write.
+    assign rd_copy = newest_q[rd_addr_i];
+    assign wr_copy = rd_en_i && !rd_copy;
 
-    always_comb begin
-      wmask_next = '0;
-      for (int lane = 0; lane < PACK; lane++) begin
-        wmask_next[lane*WIDTH+:WIDTH] = {WIDTH{wr_lane == LANE_W'(lane)}};
-      end
-    end
-
-    // Write staging
-    // Writes reach the macro one cycle late and a read of the staged address
-    // is served from wr_data_q, so the macro never sees a read and a write of
-    // the same word in one cycle, whose result it leaves undefined. The mask
-    // is staged bit by bit because every mask pin of the macro is a heavy load.
     always_ff @(posedge clk_i) begin
-      wr_pend_q <= wr_en_i;
       if (wr_en_i) begin
-        wr_addr_q <= wr_addr_i;
-        wr_data_q <= wr_data_i;
-        wmask_q   <= wmask_next;
+        newest_q[wr_addr_i] <= wr_copy;
       end
     end
 
     // Address split
-    assign wr_macro_addr = MACRO_ADDR_W'(wr_addr_q >> LANE_BITS);
-    assign wr_row        = ROW_W'((ADDR_W + TILE_SHIFT)'(wr_addr_q) >> TILE_SHIFT);
-    assign rd_lane       = LANE_W'(rd_addr_i & ADDR_W'(PACK - 1));
-    assign rd_macro_addr = MACRO_ADDR_W'(rd_addr_i >> LANE_BITS);
-    assign rd_row        = ROW_W'((ADDR_W + TILE_SHIFT)'(rd_addr_i) >> TILE_SHIFT);
-    assign rd_hit        = wr_pend_q && wr_addr_q == rd_addr_i;
+    assign rd_macro_addr = MACRO_ADDR_W'(rd_addr_i);
+    assign wr_macro_addr = MACRO_ADDR_W'(wr_addr_i);
+    assign rd_row        = ROW_W'((ADDR_W + MACRO_ADDR_W)'(rd_addr_i) >> MACRO_ADDR_W);
+    assign wr_row        = ROW_W'((ADDR_W + MACRO_ADDR_W)'(wr_addr_i) >> MACRO_ADDR_W);
+    assign wdata_span    = SPAN'(wr_data_i);
 
-    // Lane data
-    always_comb begin
-      wdata_span = '0;
-      for (int lane = 0; lane < PACK; lane++) begin
-        wdata_span[lane*WIDTH+:WIDTH] = wr_data_q;
+    // Macros
+    for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+      logic rd_here;
+      logic wr_here;
+
+      assign rd_here = rd_en_i && rd_copy == 1'(copy);
+      assign wr_here = wr_en_i && wr_copy == 1'(copy);
+
+      // Rows past the last tile read as zero
+      for (genvar r = TILE_ROWS; r < (1 << ROW_W); r++) begin : g_pad
+        assign rdata_span[copy][r] = '0;
+      end
+
+      for (genvar r = 0; r < TILE_ROWS; r++) begin : g_row
+        logic                    ce;
+        logic [MACRO_ADDR_W-1:0] addr;
+
+        assign ce   = (rd_here && rd_row == ROW_W'(r)) || (wr_here && wr_row == ROW_W'(r));
+        assign addr = wr_here ? wr_macro_addr : rd_macro_addr;
+
+        for (genvar c = 0; c < TILE_COLS; c++) begin : g_col
+          logic [MACRO_WIDTH-1:0] wdata;
+          logic [MACRO_WIDTH-1:0] rdata;
+
+          assign wdata = wdata_span[c*MACRO_WIDTH+:MACRO_WIDTH];
+          assign rdata_span[copy][r][c*MACRO_WIDTH+:MACRO_WIDTH] = rdata;
+
+          case (MACRO)
+            MACRO_256X256: begin : g_256x256
+              fakeram7_256x256 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (wr_here),
+                .addr_in(addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+              );
+            end
+            MACRO_256X128: begin : g_256x128
+              fakeram_256x128 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (wr_here),
+                .addr_in(addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+              );
+            end
+            MACRO_256X64: begin : g_256x64
+              fakeram_256x64 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (wr_here),
+                .addr_in(addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+              );
+            end
+            MACRO_256X32: begin : g_256x32
+              fakeram7_256x32 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (wr_here),
+                .addr_in(addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+              );
+            end
+            MACRO_512X8: begin : g_512x8
+              fakeram_512x8 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (wr_here),
+                .addr_in(addr),
+                .wd_in  (wdata),
+                .rd_out (rdata)
+              );
+            end
+          endcase
+        end
       end
     end
 
-    // Rows past the last tile read as zero
-    for (genvar r = TILE_ROWS; r < (1 << ROW_W); r++) begin : g_pad
-      assign rdata_span[r] = '0;
-    end
-
-    for (genvar r = 0; r < TILE_ROWS; r++) begin : g_row
-      for (genvar c = 0; c < TILE_COLS; c++) begin : g_col
-        fakeregfile_128x64 u_macro (
-          .rclk     (clk_i),
-          .ren_in   (rd_en_i && rd_row == ROW_W'(r)),
-          .raddr_in (rd_macro_addr),
-          .rdata_out(rdata_span[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wclk     (clk_i),
-          .wen_in   (wr_pend_q && wr_row == ROW_W'(r)),
-          .waddr_in (wr_macro_addr),
-          .wdata_in (wdata_span[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in (wmask_q[c*MACRO_WIDTH+:MACRO_WIDTH])
-        );
-      end
-    end
-
-    // Read output hold
-    // A read always loads the staged write word, and fresh_q later picks the
-    // macro or that word, so the late address compare drives one register
-    // only. No reset reaches the wrapper; fresh_q and wr_pend_q settle on the
-    // first clock because the caller holds its enables low in reset.
+    // Read word
+    // The word is valid in the cycle after the read only, because a write
+    // to the copy that was read changes its output.
     always_ff @(posedge clk_i) begin
-      fresh_q <= rd_en_i && !rd_hit;
       if (rd_en_i) begin
-        rd_row_q  <= rd_row;
-        rd_lane_q <= rd_lane;
+        copy_q <= rd_copy;
+        row_q  <= rd_row;
       end
-      word_q <= rd_en_i ? wr_data_q : rd_data_o;
     end
 
-    assign read_span = rdata_span[rd_row_q];
-    assign rd_data_o = fresh_q ? read_span[rd_lane_q*WIDTH+:WIDTH] : word_q;
+    assign read_span = rdata_span[copy_q][row_q];
+    assign rd_data_o = read_span[WIDTH-1:0];
   end
 `endif
 

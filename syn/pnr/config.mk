@@ -27,24 +27,21 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
-PNR_MACROS                 = fakeram7_256x256 fakeram7_128x64 fakeregfile_128x64
+PNR_MACROS                 = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 \
+                             fakeram7_128x64 fakeram_512x8
 
 export ADDITIONAL_LEFS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
-# Every signal pin of a register file is on its left edge. The header
-# store's 64 are placed by hand in one column per partition, each column
-# with a channel of standard cells on its left, so no pin edge faces a macro.
-export MACRO_PLACEMENT_TCL = $(if $(filter gsw_hdr_store,$(PNR_UNIT)),$(PNR_DIR)/hdr_store_macros.tcl)
-
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 # Units built around macros get a looser core, because the macros and their
 # halos leave narrow channels for the standard cells between them.
-PNR_MACRO_UNITS            = gsw_buf_banks gsw_buf_link gsw_hdr_store gsw_buf_acct gsw_dl_tx
+PNR_MACRO_UNITS            = gsw_buf_banks gsw_buf_link gsw_hdr_store gsw_buf_acct gsw_dl_tx \
+                             gsw_int_drain
 
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
