@@ -15,10 +15,10 @@ export PNR_CORES ?= 3
 # parameter, so each is laid out unit by unit. A repeated unit is laid out
 # once, with its default parameters. Three buffer units stay past the limit
 # at full size and are laid out at the reduced sizes below: the free maps with
-# 128 rows a bank (73,000 cells at full size), the accounting with four of its
-# eight partitions (58,000) and the data banks with 128 of the 256 bits of a
-# cell (44,000). A unit still past the limit is synthesized and reported, not
-# laid out.
+# 128 rows a bank (73,000 cells at full size), the accounting with three of
+# its eight partitions (96,000, and 48,000 with four) and the data banks with
+# 128 of the 256 bits of a cell (44,000). A unit still past the limit is
+# synthesized and reported, not laid out.
 PNR_PORT_UNITS := gsw_dl_rx gsw_link_ctrl gsw_tl_rx gsw_tl_tx gsw_dl_tx
 PNR_CORE_UNITS := gsw_buf_ing gsw_buf_sched gsw_buf_banks gsw_buf_free \
                   gsw_buf_link gsw_hdr_store gsw_buf_acct gsw_buf_discard \
@@ -27,7 +27,7 @@ PNR_CORE_UNITS := gsw_buf_ing gsw_buf_sched gsw_buf_banks gsw_buf_free \
 PNR_UNITS      := $(PNR_PORT_UNITS) $(PNR_CORE_UNITS)
 
 PNR_PARAMS_gsw_buf_free  := ROWS=128
-PNR_PARAMS_gsw_buf_acct  := PARTS=4
+PNR_PARAMS_gsw_buf_acct  := PARTS=3
 PNR_PARAMS_gsw_buf_banks := CELL_BITS=128
 
 pnr_slice = $(if $(filter $(1),$(PNR_PORT_UNITS)),gsw_port,gsw_core)

@@ -85,3 +85,10 @@ report_checks -path_delay max -group_path_count 5 \
   > $::env(REPORTS_DIR)/pnr_setup_paths.rpt
 report_checks -path_delay min -group_path_count 5 \
   > $::env(REPORTS_DIR)/pnr_hold_paths.rpt
+
+# Port paths with the clocks expanded, so the source latency that the port
+# clock takes from the tree shows beside the tree's own arrival
+report_checks -path_delay max -from [all_inputs -no_clocks] -format full_clock_expanded \
+  > $::env(REPORTS_DIR)/pnr_port_paths.rpt
+report_checks -path_delay min -to [all_outputs] -format full_clock_expanded \
+  >> $::env(REPORTS_DIR)/pnr_port_paths.rpt
