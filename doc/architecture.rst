@@ -162,10 +162,11 @@ the entry's record and cell list and returns its cells to the free maps, one a
 cycle. It looks up the next entry in the cycle its last cell is returned, so a
 TLP of *c* cells occupies the drain for *c* cycles, and a TLP without cells for
 one cycle. A lookup by the discard walker takes the record port for a cycle and
-delays the drain by that cycle. Once the cells of an entry are back, the entry
-is returned to the header store and the credits still owed are released. The
-shared pool count takes the cells back one cycle later. The free maps take
-eight returns a cycle, one from each partition.
+delays the drain by that cycle. Once the cells of an entry are back, its
+record is registered, and in the next cycle the entry is returned to the
+header store, the credits still owed are released and the shared pool and
+reserve counts take the cells back. The free maps take eight returns a cycle,
+one from each partition.
 
 The drain of a partition keeps up with its ingress, because each holds only
 cells that its own ingress wrote. The rates are compared below.

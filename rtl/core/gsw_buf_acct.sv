@@ -453,6 +453,34 @@ module gsw_buf_acct
   end
 
   // ==========================================================================
+  // Drain ends
+  // ==========================================================================
+
+  // The record of a drained entry is registered before it reaches the
+  // counters, the credit release and the entry return, which keeps the record
+  // RAM off the pool count. Everything a drain gives back therefore arrives a
+  // cycle later, and the pool and the reserve only look full for that cycle.
+  logic      [NUM_PORTS-1:0] done_q;
+  acct_rec_t [NUM_PORTS-1:0] done_rec_q;
+  hdr_idx_t  [NUM_PORTS-1:0] done_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q     <= '0;
+      done_rec_q <= '0;
+      done_idx_q <= '0;
+    end else begin
+      done_q <= freed;
+      for (int part = 0; part < NUM_PORTS; part++) begin
+        if (freed[part]) begin
+          done_rec_q[part] <= freed_rec[part];
+          done_idx_q[part] <= freed_idx[part];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Counters
   // ==========================================================================
 
@@ -473,22 +501,22 @@ module gsw_buf_acct
         logic [RESERVE_W-1:0] end_cells;
         logic [RESERVE_W-1:0] rec_cells;
         end_cells = RESERVE_W'(tlp_end_i[part].cells);
-        rec_cells = RESERVE_W'(freed_rec[part].cells);
+        rec_cells = RESERVE_W'(done_rec_q[part].cells);
 
         active_q[part] <= active_q[part] + RESERVE_W'(cell_written_i[part])
                           - (end_valid[part] ? end_cells : '0);
         reserve_q[part] <= reserve_q[part]
                            + (end_reserve[part] ? end_cells : '0)
-                           - ((freed[part] && !freed_rec[part].in_shared && !freed_rec[part].dead) ? rec_cells : '0);
+                           - ((done_q[part] && !done_rec_q[part].in_shared && !done_rec_q[part].dead) ? rec_cells : '0);
         dead_q[part] <= dead_q[part]
                         + (end_dead[part] ? end_cells : '0)
-                        - ((freed[part] && freed_rec[part].dead) ? rec_cells : '0);
+                        - ((done_q[part] && done_rec_q[part].dead) ? rec_cells : '0);
         hdr_out_q[part] <= hdr_out_q[part]
                            - hdr_out_t'(end_credited[part])
                            + hdr_out_t'(end_hdr_now[part])
-                           + hdr_out_t'(freed[part] && freed_rec[part].hdr_due);
+                           + hdr_out_t'(done_q[part] && done_rec_q[part].hdr_due);
         shared_next = shared_next
-                      - ((freed[part] && freed_rec[part].in_shared) ? SHARED_W'(freed_rec[part].cells) : '0);
+                      - ((done_q[part] && done_rec_q[part].in_shared) ? SHARED_W'(done_rec_q[part].cells) : '0);
       end
       shared_q <= shared_next;
     end
@@ -509,16 +537,16 @@ module gsw_buf_acct
             logic rec_here;
             end_here = tlp_end_i[part].vc == vc_id_t'(vc)
                        && tlp_end_i[part].cls == tlp_class_e'(cls);
-            rec_here = freed[part] && freed_rec[part].vc == vc_id_t'(vc)
-                       && freed_rec[part].cls == tlp_class_e'(cls);
+            rec_here = done_q[part] && done_rec_q[part].vc == vc_id_t'(vc)
+                       && done_rec_q[part].cls == tlp_class_e'(cls);
             release_q[part].hdr[vc][cls] <=
                 REL_HDR_W'(end_hdr_now[part] && end_here)
-                + REL_HDR_W'(rec_here && freed_rec[part].hdr_due);
+                + REL_HDR_W'(rec_here && done_rec_q[part].hdr_due);
             release_q[part].data[vc][cls] <= '0;
             if (DATA_FINITE[vc][cls]) begin
               release_q[part].data[vc][cls] <=
                   ((end_data_now[part] && end_here) ? REL_DATA_W'(tlp_end_i[part].data_credits) : '0)
-                  + ((rec_here && freed_rec[part].data_due) ? REL_DATA_W'(freed_rec[part].data_credits) : '0);
+                  + ((rec_here && done_rec_q[part].data_due) ? REL_DATA_W'(done_rec_q[part].data_credits) : '0);
             end
           end
         end
@@ -536,8 +564,8 @@ module gsw_buf_acct
       entry_free_q <= '0;
     end else begin
       for (int part = 0; part < NUM_PORTS; part++) begin
-        entry_free_q[part].valid <= freed[part];
-        entry_free_q[part].idx   <= freed_idx[part];
+        entry_free_q[part].valid <= done_q[part];
+        entry_free_q[part].idx   <= done_idx_q[part];
       end
     end
   end
@@ -605,8 +633,8 @@ module gsw_buf_acct
         int data_delta [NUM_VCS][NUM_CLASSES];
         end_vc  = tlp_end_i[part].vc;
         end_cls = tlp_end_i[part].cls;
-        rec_vc  = freed_rec[part].vc;
-        rec_cls = freed_rec[part].cls;
+        rec_vc  = done_rec_q[part].vc;
+        rec_cls = done_rec_q[part].cls;
         for (int vc = 0; vc < NUM_VCS; vc++) begin
           for (int cls = 0; cls < NUM_CLASSES; cls++) begin
             hdr_delta[vc][cls]  = 0;
@@ -621,12 +649,12 @@ module gsw_buf_acct
             data_delta[end_vc][end_cls] += int'(tlp_end_i[part].data_credits);
           end
         end
-        if (freed[part] && int'(rec_cls) < NUM_CLASSES) begin
-          if (freed_rec[part].hdr_due) begin
+        if (done_q[part] && int'(rec_cls) < NUM_CLASSES) begin
+          if (done_rec_q[part].hdr_due) begin
             hdr_delta[rec_vc][rec_cls] -= 1;
           end
-          if (freed_rec[part].data_due) begin
-            data_delta[rec_vc][rec_cls] -= int'(freed_rec[part].data_credits);
+          if (done_rec_q[part].data_due) begin
+            data_delta[rec_vc][rec_cls] -= int'(done_rec_q[part].data_credits);
           end
         end
         for (int vc = 0; vc < NUM_VCS; vc++) begin
