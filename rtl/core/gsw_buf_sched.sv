@@ -105,15 +105,22 @@ module gsw_buf_sched
   // Write matching
   // ==========================================================================
 
-  logic [NUM_BANKS-1:0] avail;
-  logic [NUM_BANKS-1:0] tail_here;
-  logic [NUM_BANKS-1:0] tail_free;
-  logic [NUM_BANKS-1:0] reuse_here;
-  logic [NUM_PORTS-1:0] tail_ok;
-  logic [NUM_PORTS-1:0] is_tail;
-  logic [NUM_PORTS-1:0] reuse;
-  logic [NUM_PORTS-1:0] fresh;
-  logic [NUM_PORTS-1:0] is_plain;
+  // Claims, rows and tails are compared against the registered rank order
+  // and the tail banks directly, so neither waits for a bank decode and a
+  // permutation behind it.
+  logic [NUM_BANKS-1:0]                tail_here;
+  logic [NUM_PORTS-1:0]                tail_ok;
+  logic [NUM_PORTS-1:0]                is_tail;
+  logic [NUM_PORTS-1:0]                reuse;
+  logic [NUM_PORTS-1:0]                fresh;
+  logic [NUM_PORTS-1:0]                is_plain;
+  logic [NUM_BANKS-1:0]                claimed_s;
+  logic [NUM_BANKS-1:0]                rows_s;
+  logic [NUM_BANKS-1:0]                tail_here_s;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] tail_at_s;
+  logic [NUM_BANKS-1:0]                avail_s;
+  logic [NUM_BANKS-1:0]                free_s;
+  logic [NUM_BANKS-1:0]                other_s;
 
   always_comb begin
     tail_here = '0;
@@ -122,33 +129,39 @@ module gsw_buf_sched
         tail_here[tail_bank_i[port]] = 1'b1;
       end
     end
-    avail     = row_valid_i & (writes_first ? '1 : ~claimed);
-    tail_free = avail & ~tail_here;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      tail_ok[port] = tail_valid_i[port] && avail[tail_bank_i[port]];
-    end
-    is_tail    = wr_valid_i & wr_tail_i;
-    reuse      = is_tail & tail_ok;
-    fresh      = is_tail & ~tail_ok;
-    is_plain   = wr_valid_i & ~wr_tail_i;
-    reuse_here = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (reuse[port]) begin
-        reuse_here[tail_bank_i[port]] = 1'b1;
+      logic tail_claimed;
+      tail_claimed = 1'b0;
+      for (int reader = 0; reader < NUM_PORTS; reader++) begin
+        tail_claimed |= cell_rd_i[reader].valid && cell_rd_i[reader].addr.bank == tail_bank_i[port];
       end
+      tail_ok[port] = tail_valid_i[port] && row_valid_i[tail_bank_i[port]]
+                      && (writes_first || !tail_claimed);
     end
+    is_tail  = wr_valid_i & wr_tail_i;
+    reuse    = is_tail & tail_ok;
+    fresh    = is_tail & ~tail_ok;
+    is_plain = wr_valid_i & ~wr_tail_i;
   end
-
-  // Banks in rank order
-  logic [NUM_BANKS-1:0] avail_s;
-  logic [NUM_BANKS-1:0] free_s;
-  logic [NUM_BANKS-1:0] other_s;
 
   always_comb begin
     for (int pos = 0; pos < NUM_BANKS; pos++) begin
-      avail_s[pos] = avail[order_q[pos]];
-      free_s[pos]  = tail_free[order_q[pos]];
-      other_s[pos] = avail[order_q[pos]] && !reuse_here[order_q[pos]];
+      logic reuse_at;
+      claimed_s[pos]   = 1'b0;
+      tail_here_s[pos] = 1'b0;
+      reuse_at         = 1'b0;
+      rows_s[pos]      = row_valid_i[order_q[pos]];
+      for (int reader = 0; reader < NUM_PORTS; reader++) begin
+        claimed_s[pos] |= cell_rd_i[reader].valid && cell_rd_i[reader].addr.bank == order_q[pos];
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        tail_at_s[port][pos] = tail_valid_i[port] && tail_bank_i[port] == order_q[pos];
+        tail_here_s[pos]    |= tail_at_s[port][pos];
+        reuse_at            |= reuse[port] && tail_at_s[port][pos];
+      end
+      avail_s[pos] = rows_s[pos] && (writes_first || !claimed_s[pos]);
+      free_s[pos]  = avail_s[pos] && !tail_here_s[pos];
+      other_s[pos] = avail_s[pos] && !reuse_at;
     end
   end
 
