@@ -275,7 +275,6 @@ module gsw_buf_acct
       logic                                      cur_valid;
       cell_mask_t                                cur_rem;
       cell_cnt_t                                 cur_left;
-      logic [MAX_TLP_CELLS-1:0][CELL_ADDR_W-1:0] cur_cells;
       cell_mask_t                                rem_next;
       logic                                      busy_next;
       logic       [DRAIN_PER_CYCLE-1:0]          slot_valid;
@@ -284,7 +283,6 @@ module gsw_buf_acct
       assign cur_valid = busy_q || look_q;
       assign cur_rem   = busy_q ? rem_q : (look_q ? list_mask : '0);
       assign cur_left  = busy_q ? left_q : (look_q ? rec[part].cells : '0);
-      assign cur_cells = busy_q ? cells_q : list;
       assign busy_next = cur_left > cell_cnt_t'(DRAIN_PER_CYCLE);
       assign look      = sel_valid_q && !walk_take[part] && !busy_next;
 
@@ -292,23 +290,34 @@ module gsw_buf_acct
       assign freed_rec[part] = busy_q ? rec_q : rec[part];
       assign freed_idx[part] = busy_q ? idx_q : look_idx_q;
 
-      // Lowest remaining cells, one per drain slot
+      // Lowest remaining cells, one per drain slot. A record fresh from the
+      // RAM lists its cells from member 0 up, so its first slots are taken in
+      // place, which keeps the priority search off the RAM output.
       always_comb begin
         cell_mask_t left;
-        left = cur_rem;
+        left = rem_q;
         for (int slot = 0; slot < DRAIN_PER_CYCLE; slot++) begin
           cell_mask_t lowest;
-          lowest           = left & (~left + 1'b1);
-          left             = left & ~lowest;
-          slot_valid[slot] = lowest != '0;
-          slot_addr[slot]  = '0;
-          for (int member = 0; member < MAX_TLP_CELLS; member++) begin
-            if (lowest[member]) begin
-              slot_addr[slot] = cur_cells[member];
+          lowest = left & (~left + 1'b1);
+          left   = left & ~lowest;
+          if (busy_q) begin
+            slot_valid[slot] = lowest != '0;
+            slot_addr[slot]  = '0;
+            for (int member = 0; member < MAX_TLP_CELLS; member++) begin
+              if (lowest[member]) begin
+                slot_addr[slot] = cells_q[member];
+              end
             end
+          end else begin
+            slot_valid[slot] = look_q && list_mask[slot];
+            slot_addr[slot]  = list[slot];
           end
         end
-        rem_next = left;
+        if (busy_q) begin
+          rem_next = left;
+        end else begin
+          rem_next = look_q ? (list_mask & ~cell_mask_t'((1 << DRAIN_PER_CYCLE) - 1)) : '0;
+        end
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
