@@ -117,11 +117,10 @@ Cycle   Work
 
 While a grant is in flight, the ingress shows the scheduler the cell behind
 the granted one and its tail as it stands after that grant, so every matching
-sees the tails of the grants not yet written. The free map of each bank keeps
-two prefetched rows. A take reaches the map a cycle after its grant, and in
-that cycle the scheduler is shown the second row. A cell's progress is
-reported once it is written, so an engine reads it at *n* + 4 at the
-earliest.
+sees the tails of the grants not yet written. A take reaches the free map of
+its bank a cycle after its grant, and in that cycle the scheduler is shown the
+next prefetched row. A cell's progress is reported once it is written, so an
+engine reads it at *n* + 4 at the earliest.
 
 Cells of a packet are listed in groups of four. The descriptor names the cells
 of group 0, and the last cell of each group owns a link entry naming the next
@@ -134,7 +133,20 @@ different link RAMs.
 Free rows are tracked in a 512-bit map per bank, with a count of free rows per
 bank for the ranking. A cell is freed only when its TLP has been sent without
 nullification or discarded, and never before the ingress has finished writing
-it. The ingress also writes each TLP's cell list into a per-entry copy beside
+it.
+
+The map is searched in two cycles. A registered summary holds one bit per
+group of 32 rows, set while the group has a free row. In the first cycle the
+lowest group of the summary moves from the map into a 32-bit window, and from
+the next cycle the window gives its lowest row to the prefetch slots, one row
+a cycle. The next group is moved in the cycle that the window gives its last
+row, so a bank hands out a row every cycle for as long as it has one. Each
+bank keeps three prefetched rows, which cover the cycle between a take and the
+row that replaces it. Returns are registered before they reach the map, so a
+row returned to a bank with no other free row is offered four cycles after its
+return. Apart from rows returned in the last three cycles, a bank with a free
+row always offers one, which is asserted and proved on the free map. A bank
+leaves reset with rows 0 to 2 prefetched. The ingress also writes each TLP's cell list into a per-entry copy beside
 the header store. Releasing a TLP only marks its entry, and each partition
 then drains the marked entries from that copy, one cell a cycle, into the free
 maps (section 1.3.1).

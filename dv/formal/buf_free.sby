@@ -1,5 +1,5 @@
 # ============================================================================
-# buf_free.sby : a cell is never handed out twice and cells are conserved
+# buf_free.sby : no cell handed out twice, no free row left unfound
 # ============================================================================
 # Bank 0 of 512 rows, two return ports. The other banks are copies of one
 # generate body. Full proof by k-induction.

@@ -9,24 +9,33 @@ module gsw_buf_free_props
   import gsw_core_pkg::*;
   import gsw_buf_pkg::*;
 #(
-  parameter int unsigned NUM_FREE   = NUM_FREES,
-  parameter int unsigned BANK_FIRST = 0,
-  parameter int unsigned BANK_LAST  = NUM_BANKS - 1
+  parameter  int unsigned NUM_FREE   = NUM_FREES,
+  parameter  int unsigned BANK_FIRST = 0,
+  parameter  int unsigned BANK_LAST  = NUM_BANKS - 1,
+  localparam int unsigned SLOTS      = FREE_PREFETCH,
+  localparam int unsigned GROUP_ROWS = FREE_GROUP_ROWS,
+  localparam int unsigned GROUPS     = BANK_ROWS / FREE_GROUP_ROWS,
+  localparam int unsigned GROUP_W    = $clog2(GROUPS)
 ) (
-  input logic                                  clk_i,
-  input logic                                  rst_ni,
-  input logic       [NUM_BANKS-1:0]            take_i,
-  input logic       [NUM_FREE-1:0]             free_valid_i,
-  input cell_addr_t [NUM_FREE-1:0]             free_addr_i,
-  input logic       [NUM_BANKS-1:0]            row_valid_o,
-  input logic       [NUM_BANKS-1:0][ROW_W-1:0] next_row_o,
+  input logic                                             clk_i,
+  input logic                                             rst_ni,
+  input logic       [NUM_BANKS-1:0]                       take_i,
+  input logic       [NUM_FREE-1:0]                        free_valid_i,
+  input cell_addr_t [NUM_FREE-1:0]                        free_addr_i,
+  input logic       [NUM_BANKS-1:0]                       row_valid_o,
+  input logic       [NUM_BANKS-1:0][ROW_W-1:0]            next_row_o,
 
   // State of the free list
-  input logic       [NUM_BANKS-1:0][BANK_ROWS-1:0] map_i,
-  input logic       [NUM_BANKS-1:0]                row_valid_i,
-  input logic       [NUM_BANKS-1:0][ROW_W-1:0]     row_i,
-  input logic       [NUM_BANKS-1:0]                spare_valid_i,
-  input logic       [NUM_BANKS-1:0][ROW_W-1:0]     spare_i
+  input logic       [NUM_FREE-1:0]                        ret_valid_i,
+  input cell_addr_t [NUM_FREE-1:0]                        ret_addr_i,
+  input logic       [NUM_BANKS-1:0][BANK_ROWS-1:0]        map_i,
+  input logic       [NUM_BANKS-1:0][GROUPS-1:0]           summary_i,
+  input logic       [NUM_BANKS-1:0][GROUP_ROWS-1:0]       window_i,
+  input logic       [NUM_BANKS-1:0]                       window_any_i,
+  input logic       [NUM_BANKS-1:0]                       window_multi_i,
+  input logic       [NUM_BANKS-1:0][GROUP_W-1:0]          window_group_i,
+  input logic       [NUM_BANKS-1:0][SLOTS-1:0]            slot_valid_i,
+  input logic       [NUM_BANKS-1:0][SLOTS-1:0][ROW_W-1:0] slot_row_i
 );
 
   typedef logic [BANK_ROWS-1:0] row_map_t;
@@ -35,19 +44,28 @@ module gsw_buf_free_props
   // Rows offered and cells held
   // --------------------------------------------------------------------------
   // A take writes the row offered in the cycle before, and a held cell is
-  // one taken and not yet returned.
+  // one taken and not yet returned. A returned cell sits in the return stage
+  // for a cycle and is then young for two more, while it may still be on its
+  // way to a prefetch slot.
   logic     [NUM_BANKS-1:0]            offered_valid_q;
   logic     [NUM_BANKS-1:0][ROW_W-1:0] offered_q;
   row_map_t [NUM_BANKS-1:0]            held_q;
+  row_map_t [NUM_BANKS-1:0]            young_q;
+  row_map_t [NUM_BANKS-1:0]            young_qq;
   row_map_t [NUM_BANKS-1:0]            returned;
+  row_map_t [NUM_BANKS-1:0]            staged;
   row_map_t [NUM_BANKS-1:0]            taken;
 
   always_comb begin
     returned = '0;
+    staged   = '0;
     taken    = '0;
     for (int index = 0; index < NUM_FREE; index++) begin
       if (free_valid_i[index]) begin
         returned[free_addr_i[index].bank][free_addr_i[index].row] = 1'b1;
+      end
+      if (ret_valid_i[index]) begin
+        staged[ret_addr_i[index].bank][ret_addr_i[index].row] = 1'b1;
       end
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -62,10 +80,14 @@ module gsw_buf_free_props
       offered_valid_q <= '0;
       offered_q       <= '0;
       held_q          <= '0;
+      young_q         <= '0;
+      young_qq        <= '0;
     end else begin
       offered_valid_q <= row_valid_o;
       offered_q       <= next_row_o;
       held_q          <= (held_q & ~returned) | taken;
+      young_q         <= staged;
+      young_qq        <= young_q;
     end
   end
 
@@ -87,31 +109,71 @@ module gsw_buf_free_props
     for (genvar other = index + 1; other < NUM_FREE; other++) begin : g_pair
       `GSW_FV_ASSUME(free_once, !(free_valid_i[index] && free_valid_i[other]
                                   && (free_addr_i[index] == free_addr_i[other])))
+      `GSW_FV_ASSERT(staged_once, !(ret_valid_i[index] && ret_valid_i[other]
+                                    && (ret_addr_i[index] == ret_addr_i[other])))
     end
   end
 
   // --------------------------------------------------------------------------
   // Ownership and conservation
   // --------------------------------------------------------------------------
-  // Every cell is in exactly one place: the free map, the prefetched row, the
-  // spare row or held by a TLP, so free plus held is the whole buffer.
+  // Every cell is in exactly one place: held by a TLP, in the return stage,
+  // the free map, the window or a prefetch slot, so together they are the
+  // whole bank.
   for (genvar bank = BANK_FIRST; bank <= BANK_LAST; bank++) begin : g_bank
-    row_map_t row_bit;
-    row_map_t spare_bit;
+    row_map_t window_rows;
+    row_map_t slot_rows;
+    row_map_t left_rows;
+    logic     apart;
 
-    assign row_bit   = row_valid_i[bank] ? (row_map_t'(1) << row_i[bank]) : '0;
-    assign spare_bit = spare_valid_i[bank] ? (row_map_t'(1) << spare_i[bank]) : '0;
+    logic [GROUPS-1:0] summary;
 
-    `GSW_FV_ASSERT(spare_behind_row, !spare_valid_i[bank] || row_valid_i[bank])
+    always_comb begin
+      for (int group = 0; group < GROUPS; group++) begin
+        summary[group] = |map_i[bank][group*GROUP_ROWS+:GROUP_ROWS];
+      end
+    end
+
+    always_comb begin
+      window_rows = row_map_t'(window_i[bank]) << (int'(window_group_i[bank]) * GROUP_ROWS);
+      slot_rows   = '0;
+      apart       = 1'b1;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_valid_i[bank][slot]) begin
+          slot_rows[slot_row_i[bank][slot]] = 1'b1;
+        end
+        for (int other = slot + 1; other < SLOTS; other++) begin
+          apart &= !(slot_valid_i[bank][slot] && slot_valid_i[bank][other]
+                     && slot_row_i[bank][slot] == slot_row_i[bank][other]);
+        end
+      end
+      left_rows = (map_i[bank] | window_rows) & ~(young_q[bank] | young_qq[bank]);
+    end
+
+    `GSW_FV_ASSERT(summary_of_map, summary_i[bank] == summary)
+    `GSW_FV_ASSERT(window_any, window_any_i[bank] == (window_i[bank] != '0))
+    `GSW_FV_ASSERT(window_multi,
+                   window_multi_i[bank] == ((window_i[bank] & (window_i[bank] - 1'b1)) != '0))
+    `GSW_FV_ASSERT(slots_in_order, ((slot_valid_i[bank] + 1'b1) & slot_valid_i[bank]) == '0)
+    `GSW_FV_ASSERT(slots_apart, apart)
     `GSW_FV_ASSERT(never_taken_twice, !take_i[bank] || !held_q[bank][offered_q[bank]])
     `GSW_FV_ASSERT(offer_is_row,
-                   !offered_valid_q[bank] || (row_valid_i[bank] && (row_i[bank] == offered_q[bank])))
-    `GSW_FV_ASSERT(held_not_free, (held_q[bank] & map_i[bank]) == '0)
-    `GSW_FV_ASSERT(row_not_free, (row_bit & (held_q[bank] | map_i[bank])) == '0)
-    `GSW_FV_ASSERT(spare_not_free,
-                   (spare_bit & (held_q[bank] | map_i[bank] | row_bit)) == '0)
+                   !offered_valid_q[bank]
+                   || (slot_valid_i[bank][0] && (slot_row_i[bank][0] == offered_q[bank])))
+    `GSW_FV_ASSERT(held_not_free,
+                   (held_q[bank] & (staged[bank] | map_i[bank] | window_rows | slot_rows)) == '0)
+    `GSW_FV_ASSERT(staged_not_free, (staged[bank] & (map_i[bank] | window_rows | slot_rows)) == '0)
+    `GSW_FV_ASSERT(window_not_mapped, (window_rows & map_i[bank]) == '0)
+    `GSW_FV_ASSERT(slot_not_searched, (slot_rows & (map_i[bank] | window_rows)) == '0)
     `GSW_FV_ASSERT(cells_conserved,
-                   (held_q[bank] | map_i[bank] | row_bit | spare_bit) == '1)
+                   (held_q[bank] | staged[bank] | map_i[bank] | window_rows | slot_rows) == '1)
+
+    // A free row is found again. A row in the map since the cycle before
+    // keeps the window filled, and while the map or the window holds a row
+    // that is no longer young, the bank offers a row.
+    `GSW_FV_ASSERT(window_filled,
+                   window_any_i[bank] || (map_i[bank] & ~young_q[bank]) == '0)
+    `GSW_FV_ASSERT(shows_free_row, row_valid_o[bank] || left_rows == '0)
   end
 
 endmodule

@@ -66,18 +66,23 @@ bind gsw_fc_gate gsw_fc_gate_props u_gate_props (
 bind gsw_buf_free gsw_buf_free_props #(
   .NUM_FREE(NUM_FREE)
 ) u_free_props (
-  .clk_i        (clk_i),
-  .rst_ni       (rst_ni),
-  .take_i       (take_i),
-  .free_valid_i (free_valid_i),
-  .free_addr_i  (free_addr_i),
-  .row_valid_o  (row_valid_o),
-  .next_row_o   (next_row_o),
-  .map_i        (map_q),
-  .row_valid_i  (row_valid_q),
-  .row_i        (next_row_q),
-  .spare_valid_i(spare_valid_q),
-  .spare_i      (spare_row_q)
+  .clk_i         (clk_i),
+  .rst_ni        (rst_ni),
+  .take_i        (take_i),
+  .free_valid_i  (free_valid_i),
+  .free_addr_i   (free_addr_i),
+  .row_valid_o   (row_valid_o),
+  .next_row_o    (next_row_o),
+  .ret_valid_i   (ret_valid_q),
+  .ret_addr_i    (ret_addr_q),
+  .map_i         (map_q),
+  .summary_i     (summary_q),
+  .window_i      (window_q),
+  .window_any_i  (window_any_q),
+  .window_multi_i(window_multi_q),
+  .window_group_i(window_group_q),
+  .slot_valid_i  (slot_valid_q),
+  .slot_row_i    (slot_row_q)
 );
 
 bind gsw_qm_order gsw_qm_order_props u_order_props (

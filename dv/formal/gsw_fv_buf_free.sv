@@ -44,18 +44,23 @@ module gsw_fv_buf_free
     .BANK_FIRST(BANK),
     .BANK_LAST (BANK)
   ) u_props (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .take_i       (take_i),
-    .free_valid_i (free_valid_i),
-    .free_addr_i  (free_addr_i),
-    .row_valid_o  (row_valid),
-    .next_row_o   (next_row),
-    .map_i        (u_dut.map_q),
-    .row_valid_i  (u_dut.row_valid_q),
-    .row_i        (u_dut.next_row_q),
-    .spare_valid_i(u_dut.spare_valid_q),
-    .spare_i      (u_dut.spare_row_q)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .take_i        (take_i),
+    .free_valid_i  (free_valid_i),
+    .free_addr_i   (free_addr_i),
+    .row_valid_o   (row_valid),
+    .next_row_o    (next_row),
+    .ret_valid_i   (u_dut.ret_valid_q),
+    .ret_addr_i    (u_dut.ret_addr_q),
+    .map_i         (u_dut.map_q),
+    .summary_i     (u_dut.summary_q),
+    .window_i      (u_dut.window_q),
+    .window_any_i  (u_dut.window_any_q),
+    .window_multi_i(u_dut.window_multi_q),
+    .window_group_i(u_dut.window_group_q),
+    .slot_valid_i  (u_dut.slot_valid_q),
+    .slot_row_i    (u_dut.slot_row_q)
   );
 
 endmodule

@@ -281,9 +281,10 @@ module gsw_buf
   end
 
   always_comb begin
-    free_cells = $countones(u_free.row_valid_q) + $countones(u_free.spare_valid_q);
+    free_cells = $countones(u_free.ret_valid_q);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      free_cells += $countones(u_free.map_q[bank]);
+      free_cells += $countones(u_free.map_q[bank]) + $countones(u_free.window_q[bank])
+                    + $countones(u_free.slot_valid_q[bank]);
     end
   end
 

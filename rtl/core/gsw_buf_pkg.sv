@@ -21,6 +21,8 @@ package gsw_buf_pkg;
   localparam int unsigned ENTRY_CNT_W     = HDR_IDX_W + 1;
   localparam int unsigned RESERVE_W       = 11;
   localparam int unsigned SHARED_W        = 13;
+  localparam int unsigned FREE_GROUP_ROWS = 32;
+  localparam int unsigned FREE_PREFETCH   = 3;
 
   typedef logic [CELL_IDX_W-1:0]                   cell_idx_t;
   typedef logic [GROUP_CELLS-1:0][CELL_ADDR_W-1:0] group_t;
