@@ -60,18 +60,27 @@ late, which only delays a send.
 
 A TLP passes the stages below. The zero-load target from the first ingress beat
 to the first egress beat is 48 cycles, and the split is the design allocation.
+The latency test measures at most 45 cycles (4, 64, 256 and 512 bytes, from a
+four-state and a random start), so the changes made for timing closure and to
+the memories may add three cycles in all. The last column is the ledger of
+those changes and gives the cycles each stage has gained.
 
-=============================================================== ======
-Stage                                                           Cycles
-=============================================================== ======
-Sequence check and DLLP split, LCRC accumulation starts         3
-Header parse, checks, TC to VC, route lookup, Type 1 conversion 4
-Payload cells placed, header entry written, enqueue             6
-VC and port arbitration, credit gate                            4
-Header read, first cells read, realignment                      7
-Sequence insert, LCRC pipeline, DLLP merge, PHY ready wait      5
-Total                                                           29
-=============================================================== ======
+=============================================================== ====== =====
+Stage                                                           Cycles Added
+=============================================================== ====== =====
+Sequence check and DLLP split, LCRC accumulation starts         3      0
+Header parse, checks, TC to VC, route lookup, Type 1 conversion 4      0
+Payload cells placed, header entry written, enqueue             6      0
+VC and port arbitration, credit gate                            4      0
+Header read, first cells read, realignment                      7      0
+Sequence insert, LCRC pipeline, DLLP merge, PHY ready wait      5      0
+Total                                                           29     0
+=============================================================== ====== =====
+
+The two-cycle free-row search, the registered drain record of the accounting
+and the bank matching on the registered order add no cycle to the main path.
+A take still reaches the free map a cycle after its grant with a prefetched
+row behind it, and a drain record lies behind the egress, not on the path.
 
 The header entry is written once the first four payload cells are placed or
 the TLP ends. Cut-through then proceeds at link rate, because both links run at
