@@ -60,18 +60,27 @@ late, which only delays a send.
 
 A TLP passes the stages below. The zero-load target from the first ingress beat
 to the first egress beat is 48 cycles, and the split is the design allocation.
+The latency test measures at most 45 cycles (4, 64, 256 and 512 bytes, from a
+four-state and a random start), so the changes made for timing closure and to
+the memories may add three cycles in all. The last column is the ledger of
+those changes and gives the cycles each stage has gained.
 
-=============================================================== ======
-Stage                                                           Cycles
-=============================================================== ======
-Sequence check and DLLP split, LCRC accumulation starts         3
-Header parse, checks, TC to VC, route lookup, Type 1 conversion 4
-Payload cells placed, header entry written, enqueue             6
-VC and port arbitration, credit gate                            4
-Header read, first cells read, realignment                      7
-Sequence insert, LCRC pipeline, DLLP merge, PHY ready wait      5
-Total                                                           29
-=============================================================== ======
+=============================================================== ====== =====
+Stage                                                           Cycles Added
+=============================================================== ====== =====
+Sequence check and DLLP split, LCRC accumulation starts         3      0
+Header parse, checks, TC to VC, route lookup, Type 1 conversion 4      0
+Payload cells placed, header entry written, enqueue             6      0
+VC and port arbitration, credit gate                            4      0
+Header read, first cells read, realignment                      7      0
+Sequence insert, LCRC pipeline, DLLP merge, PHY ready wait      5      0
+Total                                                           29     0
+=============================================================== ====== =====
+
+The two-cycle free-row search, the registered drain record of the accounting
+and the bank matching on the registered order add no cycle to the main path.
+A take still reaches the free map a cycle after its grant with a prefetched
+row behind it, and a drain record lies behind the egress, not on the path.
 
 The header entry is written once the first four payload cells are placed or
 the TLP ends. Cut-through then proceeds at link rate, because both links run at
@@ -117,11 +126,10 @@ Cycle   Work
 
 While a grant is in flight, the ingress shows the scheduler the cell behind
 the granted one and its tail as it stands after that grant, so every matching
-sees the tails of the grants not yet written. The free map of each bank keeps
-two prefetched rows. A take reaches the map a cycle after its grant, and in
-that cycle the scheduler is shown the second row. A cell's progress is
-reported once it is written, so an engine reads it at *n* + 4 at the
-earliest.
+sees the tails of the grants not yet written. A take reaches the free map of
+its bank a cycle after its grant, and in that cycle the scheduler is shown the
+next prefetched row. A cell's progress is reported once it is written, so an
+engine reads it at *n* + 4 at the earliest.
 
 Cells of a packet are listed in groups of four. The descriptor names the cells
 of group 0, and the last cell of each group owns a link entry naming the next
@@ -134,7 +142,20 @@ different link RAMs.
 Free rows are tracked in a 512-bit map per bank, with a count of free rows per
 bank for the ranking. A cell is freed only when its TLP has been sent without
 nullification or discarded, and never before the ingress has finished writing
-it. The ingress also writes each TLP's cell list into a per-entry copy beside
+it.
+
+The map is searched in two cycles. A registered summary holds one bit per
+group of 32 rows, set while the group has a free row. In the first cycle the
+lowest group of the summary moves from the map into a 32-bit window, and from
+the next cycle the window gives its lowest row to the prefetch slots, one row
+a cycle. The next group is moved in the cycle that the window gives its last
+row, so a bank hands out a row every cycle for as long as it has one. Each
+bank keeps three prefetched rows, which cover the cycle between a take and the
+row that replaces it. Returns are registered before they reach the map, so a
+row returned to a bank with no other free row is offered four cycles after its
+return. Apart from rows returned in the last three cycles, a bank with a free
+row always offers one, which is asserted and proved on the free map. A bank
+leaves reset with rows 0 to 2 prefetched. The ingress also writes each TLP's cell list into a per-entry copy beside
 the header store. Releasing a TLP only marks its entry, and each partition
 then drains the marked entries from that copy, one cell a cycle, into the free
 maps (section 1.3.1).
@@ -162,10 +183,11 @@ the entry's record and cell list and returns its cells to the free maps, one a
 cycle. It looks up the next entry in the cycle its last cell is returned, so a
 TLP of *c* cells occupies the drain for *c* cycles, and a TLP without cells for
 one cycle. A lookup by the discard walker takes the record port for a cycle and
-delays the drain by that cycle. Once the cells of an entry are back, the entry
-is returned to the header store and the credits still owed are released. The
-shared pool count takes the cells back one cycle later. The free maps take
-eight returns a cycle, one from each partition.
+delays the drain by that cycle. Once the cells of an entry are back, its
+record is registered, and in the next cycle the entry is returned to the
+header store, the credits still owed are released and the shared pool and
+reserve counts take the cells back. The free maps take eight returns a cycle,
+one from each partition.
 
 The drain of a partition keeps up with its ingress, because each holds only
 cells that its own ingress wrote. The rates are compared below.
