@@ -7,6 +7,8 @@ gsw_fc_rx.sv
 gsw_link_ctrl.sv
 gsw_tl_pkg.sv
 gsw_tl_route.sv
+gsw_tl_rx_pkg.sv
+gsw_tl_rx_out.sv
 gsw_tl_rx.sv
 gsw_tl_tx.sv
 gsw_replay.sv

@@ -9,6 +9,7 @@ module gsw_tl_rx
   import gsw_tlp_pkg::*;
   import gsw_cfg_pkg::*;
   import gsw_tl_pkg::*;
+  import gsw_tl_rx_pkg::*;
 #(
   parameter int unsigned PORT_ID = 0
 ) (
@@ -39,17 +40,10 @@ module gsw_tl_rx
   localparam int unsigned DW_COUNT_W  = 12;
   localparam int unsigned BEAT_IDX_W  = 8;
   localparam int unsigned CELL_IDX_W  = 5;
-  localparam int unsigned FIFO_DEPTH  = 8;
-  localparam int unsigned DONE_CNT_W  = 4;
-  localparam int unsigned OPEN_CNT_W  = 5;
-  localparam int unsigned HDR_LOG_DWS = 4;
-  localparam int unsigned OUT_DEPTH   = 4;
-  localparam int unsigned TAG_W       = 3;
 
   typedef logic [DW_COUNT_W-1:0] dw_count_t;
   typedef logic [BEAT_IDX_W-1:0] beat_idx_t;
   typedef logic [CELL_IDX_W-1:0] cell_idx_t;
-  typedef logic [TAG_W-1:0]      tag_t;
 
   // Header fields decoded on the first beat
   typedef struct packed {
@@ -92,36 +86,6 @@ module gsw_tl_rx
     tlp_credit_t data_credits;
     logic [HDR_LOG_DWS-1:0][DW_BITS-1:0] hdr;
   } tlp_state_t;
-
-  // Cell and descriptor queued for the core, tagged with their TLP
-  typedef struct packed {
-    tag_t       tag;
-    logic       defer;
-    logic       first;
-    logic       last;
-    beat_data_t data;
-  } tagged_cell_t;
-
-  typedef struct packed {
-    tag_t      tag;
-    logic      defer;
-    logic      no_cells;
-    tlp_desc_t desc;
-  } tagged_desc_t;
-
-  // Outcome of the transaction layer checks, waiting for the LCRC verdict
-  typedef struct packed {
-    logic        malformed;
-    logic        overflow;
-    logic        poisoned;
-    logic        unsupported;
-    logic        unexpected;
-    logic        acs_violation;
-    vc_id_t      vc;
-    tlp_class_e  cls;
-    tlp_credit_t data_credits;
-    logic [HDR_LOG_DWS-1:0][DW_BITS-1:0] hdr;
-  } result_t;
 
   // ==========================================================================
   // Header decode
@@ -487,14 +451,14 @@ module gsw_tl_rx
 
   // An end beat with two cells leaves its tail for the next cycle
   ing_cell_t hold_q;
-  tag_t      hold_tag_q;
+  rx_tag_t      hold_tag_q;
   logic      hold_defer_q;
   ing_cell_t cell_out;
-  tag_t      cell_out_tag;
+  rx_tag_t      cell_out_tag;
   logic      cell_out_defer;
   ing_cell_t hold_d;
-  tag_t      tag_q;
-  tag_t      tag_cur;
+  rx_tag_t      tag_q;
+  rx_tag_t      tag_cur;
 
   assign tag_cur = sop3 ? tag_q + 1'b1 : tag_q;
 
@@ -559,150 +523,16 @@ module gsw_tl_rx
   assign desc_push = (sop3 && !start_state.digest) || (eop3 && tlp_cur.digest);
 
   // ==========================================================================
-  // Core outputs
+  // Order towards the core and end status
   // ==========================================================================
-  // Descriptors and cells queue apart and leave in TLP order. A descriptor
-  // waits until every cell of older TLPs has left and a cell waits for its own
-  // descriptor. A TLP with a digest and data is the reverse: its cells leave
-  // once the older TLPs are done, and its descriptor leaves with or after its
-  // last cell. A cycle holds one TLP, or the descriptor of one deferred TLP and
-  // the first cell of the next.
-  tagged_cell_t cell_in;
-  tagged_cell_t cell_head;
-  tagged_desc_t desc_in;
-  tagged_desc_t desc_head;
-  logic         desc_go;
-  logic         cell_go;
-  logic         prev_done;
-  logic         cells_done_q;
-  logic         cell_empty;
-  logic         cell_full;
-  logic         desc_empty;
-  logic         desc_full;
-  logic         emit_desc;
-  logic         emit_cell;
-  logic         older_cells;
-  tag_t         desc_out_tag_q;
+  rx_result_t result_in;
+  tlp_desc_t  desc_out;
+  logic       desc_no_cells;
 
   always_comb begin
-    cell_in          = '0;
-    cell_in.tag      = cell_out_tag;
-    cell_in.defer    = cell_out_defer;
-    cell_in.first    = cell_out.first;
-    cell_in.last     = cell_out.last;
-    cell_in.data     = cell_out.data;
-    desc_in          = '0;
-    desc_in.tag      = tag_cur;
-    desc_in.defer    = tlp_cur.digest;
-    desc_in.no_cells = tlp_cur.target == '0;
-    desc_in.desc     = tlp_cur.digest ? digest_desc : desc;
-  end
+    desc_out      = tlp_cur.digest ? digest_desc : desc;
+    desc_no_cells = tlp_cur.target == '0;
 
-  logic [$clog2(OUT_DEPTH+1)-1:0] cell_count;
-  logic [$clog2(OUT_DEPTH+1)-1:0] desc_count;
-
-  gsw_fifo #(
-    .DEPTH(OUT_DEPTH),
-    .T    (tagged_cell_t)
-  ) u_cell_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .push_i (cell_out.valid),
-    .data_i (cell_in),
-    .full_o (cell_full),
-    .pop_i  (emit_cell),
-    .data_o (cell_head),
-    .empty_o(cell_empty),
-    .count_o(cell_count)
-  );
-
-  gsw_fifo #(
-    .DEPTH(OUT_DEPTH),
-    .T    (tagged_desc_t)
-  ) u_desc_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .push_i (desc_push),
-    .data_i (desc_in),
-    .full_o (desc_full),
-    .pop_i  (emit_desc),
-    .data_o (desc_head),
-    .empty_o(desc_empty),
-    .count_o(desc_count)
-  );
-
-  always_comb begin
-    older_cells = !cell_empty && cell_head.tag == desc_out_tag_q;
-    desc_go     = !desc_empty && !desc_head.defer && !older_cells;
-    prev_done   = desc_out_tag_q == cell_head.tag - 1'b1
-               || (!desc_empty && desc_head.defer && cells_done_q
-                   && desc_head.tag == cell_head.tag - 1'b1);
-    if (cell_head.defer) begin
-      cell_go = prev_done;
-    end else begin
-      cell_go = cell_head.tag == desc_out_tag_q || (desc_go && cell_head.tag == desc_head.tag);
-    end
-    emit_cell = !cell_empty && cell_go;
-    if (desc_head.defer) begin
-      emit_desc = !desc_empty && (cells_done_q || (emit_cell && cell_head.last
-                                                   && cell_head.tag == desc_head.tag));
-    end else begin
-      emit_desc = desc_go;
-    end
-  end
-
-  ing_cell_t cell_q;
-  ing_desc_t desc_q;
-
-  // Last cell of a deferred TLP gone, its descriptor still queued
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cells_done_q <= 1'b0;
-    end else begin
-      cells_done_q <= (cells_done_q && !(emit_desc && desc_head.defer))
-                   || (emit_cell && cell_head.defer && cell_head.last
-                       && !(emit_desc && desc_head.tag == cell_head.tag));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cell_q         <= '0;
-      desc_q         <= '0;
-      desc_out_tag_q <= '0;  // first TLP takes tag 1
-    end else begin
-      cell_q.valid <= emit_cell;
-      if (emit_cell) begin
-        cell_q.first <= cell_head.first;
-        cell_q.last  <= cell_head.last;
-        cell_q.data  <= cell_head.data;
-      end
-      desc_q.valid <= emit_desc;
-      if (emit_desc) begin
-        desc_q.desc    <= desc_head.desc;
-        desc_out_tag_q <= desc_head.tag;
-      end
-    end
-  end
-
-  assign ing_cell_o = cell_q;
-  assign ing_desc_o = desc_q;
-
-  // ==========================================================================
-  // End status
-  // ==========================================================================
-  result_t     result_in;
-  result_t     result_head;
-  end_status_e verdict_head;
-  logic        result_empty;
-  logic        verdict_empty;
-  logic        result_full;
-  logic        verdict_full;
-  logic        end_pop;
-
-  always_comb begin
     result_in               = '0;
     result_in.malformed     = tlp_cur.malformed || length_bad3_q;
     result_in.overflow      = tlp_cur.overflow;
@@ -716,140 +546,50 @@ module gsw_tl_rx
     result_in.hdr           = tlp_cur.hdr;
   end
 
-  logic [$clog2(FIFO_DEPTH+1)-1:0] result_count;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] verdict_count;
-
-  gsw_fifo #(
-    .DEPTH(FIFO_DEPTH),
-    .T    (result_t)
-  ) u_result_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .push_i (eop3),
-    .data_i (result_in),
-    .full_o (result_full),
-    .pop_i  (end_pop),
-    .data_o (result_head),
-    .empty_o(result_empty),
-    .count_o(result_count)
+  gsw_tl_rx_out u_out (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cell_i         (cell_out),
+    .cell_tag_i     (cell_out_tag),
+    .cell_defer_i   (cell_out_defer),
+    .desc_push_i    (desc_push),
+    .desc_i         (desc_out),
+    .desc_tag_i     (tag_cur),
+    .desc_defer_i   (tlp_cur.digest),
+    .desc_no_cells_i(desc_no_cells),
+    .result_push_i  (eop3),
+    .result_i       (result_in),
+    .verdict_i      (verdict_i),
+    .ing_cell_o     (ing_cell_o),
+    .ing_desc_o     (ing_desc_o),
+    .ing_end_o      (ing_end_o),
+    .received_o     (received_o),
+    .err_o          (err_o),
+    .tlp_rx_o       (tlp_rx_o)
   );
 
-  gsw_fifo #(
-    .DEPTH(FIFO_DEPTH),
-    .T    (end_status_e)
-  ) u_verdict_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .push_i (verdict_i.valid),
-    .data_i (verdict_i.status),
-    .full_o (verdict_full),
-    .pop_i  (end_pop),
-    .data_o (verdict_head),
-    .empty_o(verdict_empty),
-    .count_o(verdict_count)
-  );
-
-  // TLPs whose last cell has left, so an end never overtakes its own cells
-  logic [DONE_CNT_W-1:0] done_count_q;
-  logic                  done_inc;
-
-  assign done_inc = (emit_cell && cell_head.last && !cell_head.defer)
-                 || (emit_desc && (desc_head.no_cells || desc_head.defer));
-  assign end_pop  = !result_empty && !verdict_empty && done_count_q != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_count_q <= '0;
-    end else begin
-      done_count_q <= done_count_q + DONE_CNT_W'(done_inc) - DONE_CNT_W'(end_pop);
-    end
-  end
-
-  end_status_e status;
-  logic        link_good;
-
-  always_comb begin
-    link_good = verdict_head == END_GOOD;
-    if (!link_good) begin
-      status = verdict_head;
-    end else if (result_head.overflow) begin
-      status = END_BAD;
-    end else if (result_head.malformed) begin
-      status = END_MALFORMED;
-    end else begin
-      status = END_GOOD;
-    end
-  end
-
-  ing_end_t   end_q;
-  fc_charge_t received_q;
-  port_err_t  err_d;
-  port_err_t  err_q;
-  logic       tlp_rx_q;
   logic [5:0] bytes_rx_q;
 
-  always_comb begin
-    err_d                = '0;
-    err_d.rx_overflow    = link_good && result_head.overflow;
-    err_d.malformed      = status == END_MALFORMED;
-    err_d.acs_violation  = status == END_GOOD && result_head.acs_violation;
-    err_d.unsupported    = status == END_GOOD && result_head.unsupported;
-    err_d.unexpected_cpl = status == END_GOOD && result_head.unexpected;
-    err_d.poisoned       = status == END_GOOD && result_head.poisoned
-                        && !result_head.acs_violation && !result_head.unsupported
-                        && !result_head.unexpected;
-    err_d.hdr_log_valid  = err_d.rx_overflow || err_d.malformed || err_d.acs_violation
-                        || err_d.unsupported || err_d.unexpected_cpl || err_d.poisoned;
-    err_d.hdr_log        = result_head.hdr;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      end_q      <= '0;
-      received_q <= '0;
-      err_q      <= '0;
-      tlp_rx_q   <= 1'b0;
       bytes_rx_q <= '0;
     end else begin
-      end_q.valid      <= end_pop;
-      received_q.valid <= end_pop && link_good && !result_head.overflow;
-      tlp_rx_q         <= end_pop && status == END_GOOD;
-      bytes_rx_q       <= {content_dws, 2'b00};
-      if (end_pop) begin
-        end_q.status            <= status;
-        received_q.vc           <= result_head.vc;
-        received_q.cls          <= result_head.cls;
-        received_q.data_credits <= result_head.data_credits;
-        err_q                   <= err_d;
-      end else begin
-        err_q <= '0;
-      end
+      bytes_rx_q <= {content_dws, 2'b00};
     end
   end
 
-  assign ing_end_o  = end_q;
-  assign received_o = received_q;
-  assign err_o      = err_q;
-  assign tlp_rx_o   = tlp_rx_q;
   assign bytes_rx_o = bytes_rx_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  logic                  in_tlp_q;
-  logic [OPEN_CNT_W-1:0] open_count_q;
+  logic in_tlp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_tlp_q     <= 1'b0;
-      open_count_q <= '0;
-    end else begin
-      if (tlp_i.valid) begin
-        in_tlp_q <= !tlp_i.eop;
-      end
-      open_count_q <= open_count_q + OPEN_CNT_W'(desc_q.valid) - OPEN_CNT_W'(end_q.valid);
+      in_tlp_q <= 1'b0;
+    end else if (tlp_i.valid) begin
+      in_tlp_q <= !tlp_i.eop;
     end
   end
 
@@ -857,25 +597,7 @@ module gsw_tl_rx
   `GSW_ASSERT(rx_body_inside_tlp, tlp_i.valid && !tlp_i.sop |-> in_tlp_q)
   `GSW_ASSERT(rx_route_aligned, route_rsp.valid == sop3)
   `GSW_ASSERT(rx_hold_no_overflow, !(hold_q.valid && body_cell.valid && tail_cell.valid))
-  `GSW_ASSERT(rx_cell_room, cell_out.valid |-> !cell_full)
-  `GSW_ASSERT(rx_desc_room, desc_push |-> !desc_full)
-  `GSW_ASSERT(rx_out_lag_bounded, cell_count <= 2 && desc_count <= 2)
-  `GSW_ASSERT(rx_verdict_lead, verdict_count <= result_count + 2)
-  `GSW_ASSERT(rx_one_tlp_a_cycle, ing_desc_o.valid && ing_cell_o.valid
-                                  |-> ing_cell_o.first || ing_cell_o.last)
-  `GSW_ASSERT(rx_deferred_has_cells, desc_push && tlp_cur.digest |-> tlp_cur.target != '0)
-  `GSW_ASSERT(rx_result_room, eop3 |-> !result_full)
-  `GSW_ASSERT(rx_verdict_room, verdict_i.valid |-> !verdict_full)
-  `GSW_ASSERT(rx_end_after_desc, end_q.valid |-> open_count_q != '0 || desc_q.valid)
   `GSW_ASSERT(rx_nullify_at_end, beat2_q.valid && beat2_q.nullify |-> beat2_q.eop)
-  `GSW_ASSERT(rx_done_no_wrap, done_count_q != '1)
-  `GSW_ASSERT(rx_inline_single_dw, desc_q.valid && desc_q.desc.inline_data
-                                   |-> desc_q.desc.pay_dw == pay_dw_t'(1))
-  `GSW_ASSERT_KNOWN(rx_cell_valid_known, ing_cell_o.valid)
-  `GSW_ASSERT_KNOWN(rx_desc_valid_known, ing_desc_o.valid)
-  `GSW_ASSERT_KNOWN(rx_end_valid_known, ing_end_o.valid)
   `GSW_COVER(rx_cell_held, hold_q.valid)
-  `GSW_COVER(rx_malformed_end, ing_end_o.valid && ing_end_o.status == END_MALFORMED)
-  `GSW_COVER(rx_deferred_with_last_cell, emit_desc && desc_head.defer && emit_cell)
 
 endmodule

@@ -1,0 +1,29 @@
+// ============================================================================
+// gsw_tl_rx_pkg.sv : ingress transaction layer records
+// ============================================================================
+
+package gsw_tl_rx_pkg;
+
+  import gsw_pkg::*;
+
+  localparam int unsigned RX_TAG_W    = 3;
+  localparam int unsigned HDR_LOG_DWS = 4;
+
+  // TLP order tag of the queues towards the core
+  typedef logic [RX_TAG_W-1:0] rx_tag_t;
+
+  // Outcome of the transaction layer checks, waiting for the LCRC verdict
+  typedef struct packed {
+    logic        malformed;
+    logic        overflow;
+    logic        poisoned;
+    logic        unsupported;
+    logic        unexpected;
+    logic        acs_violation;
+    vc_id_t      vc;
+    tlp_class_e  cls;
+    tlp_credit_t data_credits;
+    logic [HDR_LOG_DWS-1:0][DW_BITS-1:0] hdr;
+  } rx_result_t;
+
+endpackage
