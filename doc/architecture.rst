@@ -702,6 +702,17 @@ control keeps DL_Active until the PHY has taken a start already offered.
 Otherwise that start would stay on ``phy_tx_o`` in DL_Inactive while LinkUp is
 still seen high. A Surprise Down is not logged while the port is held.
 
+LinkUp falling gives no such warning. The register loads nothing while the
+registered LinkUp is low, and in the second cycle in which it is low, a beat
+that the PHY has not taken is withdrawn. The beat, whether a TLP start, a later
+beat of a TLP or DLLPs alone, belongs to the old link, and a PHY that kept ready
+low until LinkUp rose again would otherwise take it on the new one. A PHY that
+never holds ready low for two cycles running takes every beat before it could
+be withdrawn. The open TLP is not closed by a nullified end, because the PHY
+drops what it takes while LinkUp is low. An assertion in the register checks
+that nothing is offered after a withdrawal, and one in the port checks that
+nothing is offered when LinkUp rises again in DL_Inactive.
+
 1.8 Internal Function
 =====================
 

@@ -81,6 +81,17 @@ its last beat has moved, so the TLP is contiguous over the beats the PHY takes.
 The testbench PHY offers ready on 7.88/14.4 of cycles on average, which is the
 x4 Gen4 rate.
 
+A fall of LinkUp is the one exception to these rules. If LinkUp is first low in
+cycle *n*, a new beat can still be offered in cycle *n* + 1, no beat is loaded
+after that, and ``valid`` is low from cycle *n* + 3 until LinkUp is high again.
+A beat that the PHY has not taken by cycle *n* + 2 is therefore withdrawn
+without having moved, and a TLP cut off by the fall is not closed by a
+nullified end. The PHY discards every beat that it takes while LinkUp is low,
+and LinkUp stays low for at least three cycles. A PHY that holds
+``phy_tx_ready_i`` low across the fall sees ``valid`` fall without a take, must
+not count that beat as sent, and is never offered a beat of the old link once
+LinkUp is high again.
+
 The LCRC is a CRC-32 with polynomial ``04C11DB7`` and seed ``FFFFFFFF``. The
 sequence DW and every TLP DW are fed in order, each from bit 31 down to bit 0,
 by shifting the register left and XORing the polynomial when the bit leaving

@@ -16,6 +16,7 @@ module gsw_dl_tx
   input  logic      phy_tx_ready_i,
 
   // Link control
+  input  logic      link_up_i = 1'b1,
   input  dl_state_e dl_state_i,
   input  logic      start_ok_i,
   output logic      start_waiting_o,
@@ -548,6 +549,7 @@ module gsw_dl_tx
   ) u_arb (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .link_up_i       (link_up_i),
     .flush_i         (flush),
     .start_ok_i      (start_ok_i),
     .dllp_enable_i   (dllp_enable_q),

@@ -13,6 +13,7 @@ module gsw_dl_tx_arb
 ) (
   input logic clk_i,
   input logic rst_ni,
+  input logic link_up_i,
   input logic flush_i,
   input logic start_ok_i,
   input logic dllp_enable_i,
@@ -87,15 +88,31 @@ module gsw_dl_tx_arb
   logic                   fc_place;
   logic                   stream_open_q;
   logic                   load;
+  logic                   link_low_q;
+  logic                   withdraw;
   phy_beat_t              next_beat;
   phy_beat_t              out_q;
 
-  assign head_valid   = !head_empty && !flush_i;
-  assign acknak_ok    = acknak_valid_i && dllp_enable_i;
-  assign fc_ok        = fc_dllp_valid_i && dllp_enable_i;
+  // Nothing is loaded while LinkUp is low. A beat that the PHY has not taken
+  // by the second cycle of LinkUp low is withdrawn, so no beat of the old link
+  // is still offered when LinkUp rises again. A TLP cut off this way gets no
+  // nullified end, because the PHY drops what it takes while LinkUp is low.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_low_q <= 1'b0;
+    end else begin
+      link_low_q <= !link_up_i;
+    end
+  end
+
+  assign withdraw = !link_up_i && link_low_q;
+
+  assign head_valid   = link_up_i && !head_empty && !flush_i;
+  assign acknak_ok    = link_up_i && acknak_valid_i && dllp_enable_i;
+  assign fc_ok        = link_up_i && fc_dllp_valid_i && dllp_enable_i;
   assign fc_urgent_ok = fc_ok && fc_dllp_urgent_i;
   assign urgent_count = SLOT_W'(acknak_ok) + SLOT_W'(fc_urgent_ok);
-  assign terminate    = flush_i && stream_open_q;
+  assign terminate    = link_up_i && flush_i && stream_open_q;
 
   // Only the last beat of a TLP has slots, those wholly after its end lane
   always_comb begin
@@ -157,7 +174,7 @@ module gsw_dl_tx_arb
   // --------------------------------------------------------------------------
   // PHY register
   // --------------------------------------------------------------------------
-  assign load            = !out_q.valid || phy_tx_ready_i;
+  assign load            = !out_q.valid || phy_tx_ready_i || withdraw;
   assign head_pop        = load && use_head;
   assign acknak_taken_o  = load && acknak_place;
   assign fc_dllp_taken_o = load && fc_place;
@@ -171,11 +188,13 @@ module gsw_dl_tx_arb
       nak_sent_o <= load && acknak_place && acknak_nak_i;
       if (load) begin
         out_q <= next_beat;
-        if (next_beat.valid && next_beat.tlp_end) begin
-          stream_open_q <= 1'b0;
-        end else if (next_beat.valid && next_beat.tlp_start) begin
-          stream_open_q <= 1'b1;
-        end
+      end
+      if (!link_up_i) begin
+        stream_open_q <= 1'b0;
+      end else if (load && next_beat.valid && next_beat.tlp_end) begin
+        stream_open_q <= 1'b0;
+      end else if (load && next_beat.valid && next_beat.tlp_start) begin
+        stream_open_q <= 1'b1;
       end
     end
   end
@@ -195,6 +214,8 @@ module gsw_dl_tx_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phy_open_q <= 1'b0;
+    end else if (!link_up_i) begin
+      phy_open_q <= 1'b0;
     end else if (phy_tx_o.valid && phy_tx_ready_i) begin
       if (phy_tx_o.tlp_end) begin
         phy_open_q <= 1'b0;
@@ -205,7 +226,9 @@ module gsw_dl_tx_arb
   end
 
   `GSW_ASSERT(a_tlp_contiguous, phy_open_q |-> phy_tx_o.valid)
-  `GSW_ASSERT(a_beat_held, phy_tx_o.valid && !phy_tx_ready_i |=> $stable(phy_tx_o))
+  `GSW_ASSERT(a_beat_held, phy_tx_o.valid && !phy_tx_ready_i && !withdraw |=> $stable(phy_tx_o))
+  `GSW_ASSERT(a_withdrawn_on_link_down, withdraw |=> !phy_tx_o.valid)
+  `GSW_COVER(c_beat_withdrawn, withdraw && phy_tx_o.valid)
   `GSW_ASSERT(a_start_only_at_boundary, phy_open_q |-> !phy_tx_o.tlp_start)
 
   logic                  slots_used;

@@ -217,6 +217,7 @@ module gsw_port
     .rst_ni           (rst_ni),
     .phy_tx_o         (phy_tx_o),
     .phy_tx_ready_i   (phy_tx_ready_i),
+    .link_up_i        (link_up_q),
     .dl_state_i       (dl_state),
     .start_ok_i       (start_ok),
     .start_waiting_o  (start_waiting),
@@ -299,6 +300,9 @@ module gsw_port
   `GSW_ASSERT(port_relink_hold_no_tlp,
               dl_state == DL_INACTIVE && link_up_q && !egress_empty_q
               |-> !(phy_tx_o.valid && phy_tx_o.tlp_start))
+  `GSW_ASSERT(port_old_link_withdrawn,
+              dl_state == DL_INACTIVE && link_up_q && !$past(link_up_q)
+              |-> !phy_tx_o.valid)
   `GSW_ASSERT(port_start_only_active,
               phy_tx_o.valid && phy_tx_o.tlp_start && !$past(start_waiting) |-> dl_state == DL_ACTIVE)
   `GSW_ASSERT_KNOWN(port_tx_valid_known, phy_tx_o.valid)
