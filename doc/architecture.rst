@@ -662,18 +662,40 @@ The lag has the consequences below for containment.
   discards it at the same edge (1.5.1). This is the only use of the port state
   before the register.
 
-``port_empty_o[p]`` is asserted when nothing is held for egress port *p*: no
-descriptor between its arrival and its enqueue at any ingress, no entry in any
-queue of the port, no record in its read engine, no removal in progress, and no
-entry from the internal TLP source. Containment is released only once it is
-asserted. The output is registered.
+``port_empty_o[p]`` is asserted when nothing routed to egress port *p* before
+its last mark is still held in the slice. A mark is taken when LinkUp of the
+port falls and when software requests release from containment, so entries
+routed later never hold the port and a stream that goes on cannot keep it
+contained or down. The flag also requires that the internal TLP source present
+no entry for the port, which it never does while the port is flushed.
+
+The epoch counter (``gsw_egr_epoch``) keeps two counts beside every queue of
+the port: a copy of the queue manager's entry count, and the number of entries
+that were in the queue at the mark and have not yet retired. A queue retires in
+order, so the first retirements after a mark are the entries counted at it.
+Entries of different queues retire in any order, which is why the counts are
+kept per queue and not per port. Descriptors between their arrival and their
+enqueue are counted per ingress in the same way, and a descriptor held at the
+mark adds to the count of its queue when it is enqueued. An assertion checks
+the copied entry counts against the queue manager's empty flags in every cycle.
+
+A mark request is registered before it loads the counts, because it reaches
+every queue of the port. The flag is registered, and it is held low from the
+cycle of the request until the counts loaded by it are seen, so a reader that
+looks from the cycle after its own request never takes a flag from before its
+mark. The DPC unit sends its release request from a register and ignores the
+flag while that register is set. Containment is released once the flag is
+asserted.
 
 The same flag is registered again at the edge of each port slice and gates the
 link control. After LinkUp has fallen, the port stays in DL_Inactive and sends
 no InitFC until LinkUp is high and ``port_empty_o[p]`` is asserted, so a TLP
-queued for the old link is flushed and never sent on the new one. This holds
-for port 0 as well. An assertion in the port checks that no TLP starts while
-the port waits.
+queued for the old link is flushed and never sent on the new one. The link
+control stays in DL_Inactive for at least 8 cycles, which covers the latency
+from the fall to the flag at the port. A TLP routed while the port is down is
+flushed if it is removed before the port is in DL_Active again, and is otherwise
+sent on the new link. This holds for port 0 as well. An assertion in the port
+checks that no TLP starts while the port waits.
 
 1.7 Data Link Layer
 ===================

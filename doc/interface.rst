@@ -489,8 +489,12 @@ the table, a flushed non-posted request is completed by the internal completer
 (3.11.3), and a flushed broadcast copy or switch-generated completion is
 counted once as in the table. Every such TLP has exactly one of the two
 outcomes, and the ordering rules of 3.6.4 hold among those that are sent. A
-TLP routed to the port after it has been in DL_Active for two cycles is sent,
-and one routed after it has been out of DL_Active for two cycles is flushed.
+TLP routed to the port after it has been in DL_Active for two cycles is sent.
+One routed after it has been out of DL_Active for two cycles is flushed if it
+is removed before the port is in DL_Active again, and is otherwise sent on the
+returning link. A TLP routed to the port before its LinkUp fell, or before a
+release from containment was requested, is never sent on the returning link
+(3.7).
 
 A TLP may be sent while it is still being received (cut-through). If its
 received copy then fails, the copy sent on is nullified and not sent again. A
@@ -529,10 +533,29 @@ Secondary bus reset of bridge p ``link_disable_o[p]`` asserted while the bit is 
 =============================== ===============================================================
 
 A port whose LinkUp fell leaves DL_Inactive only when LinkUp is high again and
-the buffer slice holds nothing for the port, so a TLP that was queued for the
-port before or while its link was down is handled as in 3.6.5 and is never sent
-on the returning link. On a downstream port ``link_disable_o`` is not raised for
-this wait. The port simply sends no InitFC until the buffer slice is empty for it.
+every TLP routed to the port before the fall has left the buffer slice, so a TLP
+that was queued for the old link is flushed as in 3.6.5 and never sent on the
+returning link. TLPs routed to the port after the fall do not hold it, so a
+stream that goes on towards the port does not delay its return. On a downstream
+port ``link_disable_o`` is not raised for this wait. The port simply sends no
+InitFC until the wait ends.
+
+The wait ends at most *T* cycles after the later of the fall and the end of
+ingress of the last TLP routed to the port before it, where
+
+    *T* = 8 + (*N* + *M*) · *W*
+
+*N* is the number of TLPs routed to the port before the fall and still held in
+the buffer slice. *M* counts the newer TLPs for the port that the egress
+scheduler takes between them. It is at most (*S* − 1) · ω per old TLP, where
+*S* is the number of ingress ports with TLPs queued for the port and ω the
+largest port arbitration weight among them (1 without weights). *W* is the
+time for which one removal holds the discard walker of the buffer slice. For a
+posted request or a completion of *c* cells it is at most 16 + 6 · ⌈(*c* − 4)/4⌉
+cycles while one port is flushed, and *k* times that while *k* ports are
+flushed at once, because the walker serves their read engines in turn. A
+non-posted request instead takes as long as the internal completer takes to
+accept it. The same rule and bound hold from a release request (3.11.3).
 
 3.8 Management Interface
 ========================
@@ -775,10 +798,12 @@ dropped and counted as for a port that is down. The DPC interrupt of the bridge 
 the level of DPC Trigger Status and DPC Interrupt Enable together.
 
 Software releases the port by writing 1 to DPC Trigger Status. The bit reads 0
-at once, but the port stays contained until the buffer slice holds nothing for it.
-Then containment ends, ``link_disable_o`` falls unless another cause holds it,
-and the port leaves DL_Inactive after LinkUp has been low and is high again.
-Triggers are ignored while the port is contained, including this final flush.
+at once, but the port stays contained until every TLP routed to it before the
+write has been flushed, within the bound of 3.7 counted from the write. TLPs
+routed to the port after the write do not hold it. Then containment ends,
+``link_disable_o`` falls unless another cause holds it, and the port leaves
+DL_Inactive after LinkUp has been low and is high again. Triggers are ignored
+while the port is contained, including this final flush.
 
 The DPC status register and the Error Source ID are sticky. DPC Control is reset
 with the other registers of the bridge (section 4.4.7 of :doc:`registers`), which
@@ -806,7 +831,8 @@ Error at a port that is contained                   Logged and reported as usual
 ERR_FATAL or ERR_NONFATAL received on a port        Forwarded under SERR# Enable as usual, because
 that is already contained                           it triggers nothing
 Release while the flush is in progress              Trigger Status reads 0, the port stays contained
-                                                    until the flush ends
+                                                    until the TLPs routed before the release are
+                                                    flushed
 Trigger during the flush after a release            Ignored
 Two triggers in one cycle                           One trigger. The reason is 00 for an error at the
                                                     port or a Surprise Down, else 10 for ERR_FATAL,

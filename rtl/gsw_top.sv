@@ -85,6 +85,7 @@ module gsw_top
   logic         [NUM_PORTS-1:0] int_tx_pop;
   arb_cfg_t     [NUM_PORTS-1:0] arb_cfg;
   logic         [NUM_PORTS-1:0] port_contained;
+  logic         [NUM_PORTS-1:0] port_release;
   logic         [NUM_PORTS-1:0] port_empty;
   core_count_t  [NUM_PORTS-1:0] core_count;
   phy_beat_t    [NUM_PORTS-1:0] port_tx;
@@ -144,6 +145,7 @@ module gsw_top
     .fc_limit_i      (fc_limit),
     .port_status_i   (port_status),
     .port_contained_i(port_contained),
+    .port_release_i  (port_release),
     .port_empty_o    (port_empty),
     .int_rx_o        (int_rx),
     .int_rx_ready_i  (int_rx_ready),
@@ -198,6 +200,7 @@ module gsw_top
     .int_tx_pop_i      (int_tx_pop),
     .arb_cfg_o         (arb_cfg),
     .port_contained_o  (port_contained),
+    .port_release_o    (port_release),
     .port_empty_i      (port_empty),
     .core_count_i      (core_count)
   );

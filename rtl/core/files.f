@@ -18,4 +18,5 @@ gsw_egr_sched.sv
 gsw_egr_fetch.sv
 gsw_egr_read.sv
 gsw_int_drain.sv
+gsw_egr_epoch.sv
 gsw_core.sv

@@ -24,6 +24,7 @@ module gsw_core
   input  fc_limit_t    [NUM_PORTS-1:0] fc_limit_i,
   input  port_status_t [NUM_PORTS-1:0] port_status_i,
   input  logic         [NUM_PORTS-1:0] port_contained_i,
+  input  logic         [NUM_PORTS-1:0] port_release_i,
   output logic         [NUM_PORTS-1:0] port_empty_o,
 
   // Internal function
@@ -264,61 +265,34 @@ module gsw_core
   // --------------------------------------------------------------------------
   // Empty egress ports
   // --------------------------------------------------------------------------
-  // A descriptor is counted from its arrival until its enqueue, because the
-  // ingress can hold it several cycles while its group 0 cells are placed.
-  localparam int unsigned PEND_W = 4;
-
-  typedef logic [PEND_W-1:0] pend_cnt_t;
-
-  pend_cnt_t [NUM_PORTS-1:0][NUM_PORTS-1:0] pend_q;
-  logic      [NUM_PORTS-1:0]                pend_any;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q <= '0;
-    end else begin
-      for (int src = 0; src < NUM_PORTS; src++) begin
-        for (int dest = 0; dest < NUM_PORTS; dest++) begin
-          logic arrive;
-          logic leave;
-          arrive = ing_desc_i[src].valid && (ing_desc_i[src].desc.dest == DEST_W'(dest));
-          leave  = enq[src].valid && (enq[src].desc.dest == DEST_W'(dest));
-          pend_q[src][dest] <= pend_q[src][dest] + PEND_W'(arrive) - PEND_W'(leave);
-        end
-      end
-    end
-  end
+  // Release and link return wait only for the entries routed to the port
+  // before the last LinkUp fall or release request.
+  logic [NUM_PORTS-1:0] int_pending;
+  logic [NUM_PORTS-1:0] port_queues_empty;
 
   always_comb begin
-    pend_any = '0;
-    for (int src = 0; src < NUM_PORTS; src++) begin
-      for (int dest = 0; dest < NUM_PORTS; dest++) begin
-        if (pend_q[src][dest] != '0) begin
-          pend_any[dest] = 1'b1;
-        end
-      end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int_pending[port]       = int_tx_i[port].valid;
+      port_queues_empty[port] = queues_empty[port];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_empty_o <= '0;
-    end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        port_empty_o[port] <= queues_empty[port] && engine_idle[port] && !pend_any[port]
-                              && !int_tx_i[port].valid;
-      end
-    end
-  end
+  gsw_egr_epoch u_epoch (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ing_desc_i    (ing_desc_i),
+    .enq_i         (enq),
+    .retire_i      (retire[NUM_PORTS-1:0]),
+    .queues_empty_i(port_queues_empty),
+    .port_status_i (port_status_i),
+    .release_i     (port_release_i),
+    .int_pending_i (int_pending),
+    .drained_o     (port_empty_o)
+  );
 
-  for (genvar src = 0; src < NUM_PORTS; src++) begin : g_pend_check
-    for (genvar dest = 0; dest < NUM_PORTS; dest++) begin : g_dest
-      `GSW_ASSERT(pend_no_wrap, pend_q[src][dest] != '1)
-      `GSW_ASSERT(pend_no_underflow,
-                  !(enq[src].valid && (enq[src].desc.dest == DEST_W'(dest))
-                    && (pend_q[src][dest] == '0)
-                    && !(ing_desc_i[src].valid && (ing_desc_i[src].desc.dest == DEST_W'(dest)))))
-    end
+  // A port's wait can end while its read engine still holds newer records
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_empty_cover
+    `GSW_COVER(empty_while_engine_busy, port_empty_o[port] && !engine_idle[port])
   end
 
   // --------------------------------------------------------------------------

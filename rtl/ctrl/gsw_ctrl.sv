@@ -64,6 +64,7 @@ module gsw_ctrl
   input  logic         [NUM_PORTS-1:0]         int_tx_pop_i,
   output arb_cfg_t     [NUM_PORTS-1:0]         arb_cfg_o,
   output logic         [NUM_PORTS-1:0]         port_contained_o,
+  output logic         [NUM_PORTS-1:0]         port_release_o,
   /* verilator lint_off UNUSEDSIGNAL */
   // Only downstream ports are contained, so entry 0 is never read.
   input  logic         [NUM_PORTS-1:0]         port_empty_i,
@@ -96,6 +97,7 @@ module gsw_ctrl
   logic        [NUM_PORTS-1:0]       link_disable;
   logic        [NUM_PORTS-1:0]       link_disable_q;
   logic        [NUM_PORTS-1:0]       contained;
+  logic        [NUM_PORTS-1:0]       release_req;
   logic        [NUM_PORTS-1:0]       cpl_abort;
   /* verilator lint_off UNUSEDSIGNAL */
   // The upstream bridge has no slot and is never contained, so entry 0 of
@@ -187,6 +189,7 @@ module gsw_ctrl
   end
 
   assign port_contained_o = contained;
+  assign port_release_o   = release_req;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -270,6 +273,7 @@ module gsw_ctrl
       assign ds_rd              = '0;
       assign acs[b]             = '0;
       assign contained[b]       = 1'b0;
+      assign release_req[b]     = 1'b0;
       assign cpl_abort[b]       = 1'b0;
       assign dpc_err_cor[b]     = 1'b0;
       assign dpc_msg_trigger[b] = 1'b0;
@@ -310,6 +314,7 @@ module gsw_ctrl
         .rx_msg_i        (err_msg),
         .port_status_i   (port_status_i[b]),
         .surprise_down_i (port_err_i[b].surprise_down),
+        .release_o       (release_req[b]),
         .port_empty_i    (port_empty_i[b]),
         .contained_o     (contained[b]),
         .cpl_abort_o     (cpl_abort[b]),

@@ -32,7 +32,8 @@ module gsw_dpc
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic         surprise_down_i,
 
-  // Queues of the port in the buffer slice are empty
+  // Release requested, and nothing from before it held in the buffer slice
+  output logic         release_o,
   input  logic         port_empty_i,
 
   output logic         contained_o,
@@ -84,6 +85,7 @@ module gsw_dpc
   dpc_sts_t sts_d;
   logic     contained_q;
   logic     contained_d;
+  logic     release_q;
 
   // --------------------------------------------------------------------------
   // Reads
@@ -209,11 +211,13 @@ module gsw_dpc
       sts_d.source_id  = trigger_reason == REASON_UNCOR ? 16'h0000 : rx_msg_i.requester_id;
     end
 
-    // Contained from a trigger until released and the port's queues are empty
+    // Contained from a trigger until released and the entries routed to the
+    // port before the release have left. The flag is read only from the
+    // cycle after the request, once the buffer slice holds it low.
     contained_d = contained_q;
     if (trigger) begin
       contained_d = 1'b1;
-    end else if (!sts_d.trigger && port_empty_i) begin
+    end else if (!sts_q.trigger && !sts_d.trigger && !release_q && port_empty_i) begin
       contained_d = 1'b0;
     end
   end
@@ -232,15 +236,18 @@ module gsw_dpc
     if (!rst_ni) begin
       sts_q       <= '0;
       contained_q <= 1'b0;
+      release_q   <= 1'b0;
       err_cor_o   <= 1'b0;
     end else begin
       sts_q       <= sts_d;
       contained_q <= contained_d;
+      release_q   <= contained_q && sts_q.trigger && !sts_d.trigger;
       err_cor_o   <= trigger && ctl_q.err_cor_en;
     end
   end
 
   assign contained_o = contained_q;
+  assign release_o   = release_q;
   assign cpl_abort_o = ctl_q.cpl_control;
   assign irq_o       = sts_q.trigger && ctl_q.int_en;
 
@@ -252,6 +259,7 @@ module gsw_dpc
   `GSW_ASSERT(dpc_no_retrigger, contained_q |-> !trigger)
   `GSW_ASSERT(dpc_reason_defined, sts_q.reason != 2'b11)
   `GSW_COVER(dpc_release_waits, contained_q && !sts_q.trigger && !port_empty_i)
+  `GSW_ASSERT(dpc_release_contained, release_q |-> contained_q)
   `GSW_COVER(dpc_error_while_contained, contained_q && own_trigger)
   `GSW_COVER(dpc_surprise_trigger, surprise_trigger)
   `GSW_ASSERT(dpc_surprise_contains, surprise_trigger |=> contained_q)

@@ -78,9 +78,9 @@ module gsw_link_ctrl
   // over into DL_Inactive would reach the PHY while LinkUp is still seen high.
   // No new start is offered once the hold is seen.
   //
-  // A returning link stays in DL_Inactive, sending no InitFC, until the buffer
-  // slice holds nothing for the port. TLPs queued for the old link are then
-  // all flushed and none of them is sent on the new one.
+  // A returning link stays in DL_Inactive, sending no InitFC, until nothing
+  // routed to the port before LinkUp fell is held in the buffer slice. TLPs
+  // queued for the old link are then all flushed and none is sent on the new one.
   always_comb begin
     dl_state_d = dl_state_q;
     case (dl_state_q)
