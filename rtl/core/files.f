@@ -16,6 +16,7 @@ gsw_qm.sv
 gsw_fc_gate.sv
 gsw_egr_sched.sv
 gsw_egr_fetch.sv
+gsw_egr_rec.sv
 gsw_egr_read.sv
 gsw_int_drain.sv
 gsw_core.sv

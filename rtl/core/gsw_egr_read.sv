@@ -67,7 +67,6 @@ module gsw_egr_read
 );
 
   localparam int unsigned WAIT_W            = $clog2(UNDERRUN_WAIT + 1);
-  localparam int unsigned FREE_DEPTH        = 4;
   localparam int unsigned CUT_THROUGH_SLACK = 4;
 
   // Idle cycles after a TLP with data, so that a nullified completion for a
@@ -86,51 +85,32 @@ module gsw_egr_read
   // ==========================================================================
   // Issued records
   // ==========================================================================
-  egr_rec_t   rec_q   [MAX_INFLIGHT];
-  rec_state_e state_q [MAX_INFLIGHT];
-  rec_ptr_t   wr_ptr_q;
-  rec_ptr_t   ret_ptr_q;
-  rec_ptr_t   hd_ptr_q;
-  logic [INFLIGHT_W:0] count_q;
-  logic [INFLIGHT_W:0] hd_left_q;
-
-  // Per record: still counted in its queue, holding credits, completed by
-  // the port, and owning an entry in the free FIFO
-  logic [MAX_INFLIGHT-1:0] queued_q;
-  logic [MAX_INFLIGHT-1:0] credit_q;
-  logic [MAX_INFLIGHT-1:0] done_q;
-  logic [MAX_INFLIGHT-1:0] has_free_q;
-
-  // Stream position: next record to start, and records started but not retired
-  rec_ptr_t            str_ptr_q;
-  logic [INFLIGHT_W:0] str_count_q;
-
-  // Oldest TLP that the port ended nullified on its own
-  logic     pnull_q;
-  rec_ptr_t pnull_rec_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  egr_rec_t   cur_rec;  // the stream reads a few fields only
+  egr_rec_t   rm_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rec_ptr_t   wr_ptr;
+  rec_ptr_t   ret_ptr;
+  rec_ptr_t   str_ptr;
+  logic       pnull;
+  rec_ptr_t   pnull_rec;
+  logic       pnull_start;
+  logic       next_valid;
+  rec_ptr_t   next_ptr;
+  egr_rec_t   next_rec;
+  logic       hd_take;
+  logic       free_full;
 
   // Restart of the read pipeline from the record after the current one
   logic     restart;
   rec_ptr_t restart_ptr;
   logic [INFLIGHT_W:0] restart_left;
+  logic     restart_drops_push;
 
-  // Record state writes from the stream and the walk
+  // Record state writes from the stream
   logic       set_state;
   rec_ptr_t   set_state_ptr;
   rec_state_e set_state_val;
-  logic       truncate;
-  rec_ptr_t   truncate_ptr;
-
-  // Retirement
-  logic       retire_take;
-  logic       hd_take;
-
-  // Queue manager events, registered on their way out
-  qm_sel_t     retire;
-  qm_rewind_t  rewind;
-  posted_ret_t posted_ret;
-
-  assign rec_count_o = count_q;
 
   // ==========================================================================
   // Reads
@@ -149,9 +129,9 @@ module gsw_egr_read
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .restart_i    (restart),
-    .next_valid_i (hd_left_q != '0),
-    .next_ptr_i   (hd_ptr_q),
-    .next_rec_i   (rec_q[hd_ptr_q]),
+    .next_valid_i (next_valid),
+    .next_ptr_i   (next_ptr),
+    .next_rec_i   (next_rec),
     .next_take_o  (hd_take),
     .prog_i       (prog_i),
     .hdr_rd_o     (hdr_rd_o),
@@ -177,9 +157,6 @@ module gsw_egr_read
   // Stream
   // ==========================================================================
   stream_state_e st_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  egr_rec_t      cur_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
   cell_cnt_t     sent_q;
   logic [WAIT_W-1:0] wait_q;
   logic          underrun_q;
@@ -198,7 +175,6 @@ module gsw_egr_read
   logic          xfer_accept;
   egr_xfer_t     xfer;
 
-  assign cur_rec   = rec_q[cur.rec];
 
   // End status of the TLP at the head, valid once the query has settled
   always_comb begin
@@ -217,7 +193,6 @@ module gsw_egr_read
   assign last_cell = (sent_q + 1'b1) == cur.cells;
 
   // Transfer towards the port
-  logic      free_full;
   logic      end_now;
   logic [GAP_W-1:0] gap_q;
   ing_prog_t cur_prog;
@@ -230,7 +205,7 @@ module gsw_egr_read
                   || ((cur_prog.cells_written + CELL_CNT_W'(CUT_THROUGH_SLACK)) >= cur.cells);
 
   // The port ended the TLP itself when it ran dry, so ours ends nullified too
-  assign end_now = fin_bad || underrun_q || pnull_q;
+  assign end_now = fin_bad || underrun_q || pnull;
 
   always_comb begin
     xfer_valid = 1'b0;
@@ -241,7 +216,7 @@ module gsw_egr_read
     unique case (st_q)
       ST_HEAD: begin
         xfer.hdr = 1'b1;
-        if (ctx_valid && !remove && !pnull_q && (gap_q == '0)) begin
+        if (ctx_valid && !remove && !pnull && (gap_q == '0)) begin
           if (cur_rec.internal) begin
             xfer_valid = 1'b1;
             xfer.last  = 1'b1;
@@ -293,20 +268,15 @@ module gsw_egr_read
   rec_ptr_t     walk_target;
   free_req_t    free_push_val;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  egr_rec_t     rm_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rm_rec        = rec_q[rm_ptr_q];
-  assign cur_oldest    = cur.rec == ret_ptr_q;
+  assign cur_oldest    = cur.rec == ret_ptr;
   assign end_nullified = (st_q == ST_CELLS) && xfer_accept && xfer.nullify;
   assign end_good      = xfer_accept && xfer.last && !xfer.nullify && !cur_rec.internal;
   assign hdr_accept    = (st_q == ST_HEAD) && xfer_accept;
 
   // The walk reaches back to the oldest TLP the port ended nullified
-  assign walk_target = pnull_q ? pnull_rec_q : cur.rec;
-  assign start_walk  = ((st_q == ST_HEAD) && pnull_q)
-                    || (end_nullified && !(fin_bad && !pnull_q && !underrun_q));
+  assign walk_target = pnull ? pnull_rec : cur.rec;
+  assign start_walk  = ((st_q == ST_HEAD) && pnull)
+                    || (end_nullified && !(fin_bad && !pnull && !underrun_q));
 
   always_comb begin
     free_push_val       = '0;
@@ -323,7 +293,6 @@ module gsw_egr_read
   assign handoff_o = handoff_q;
 
   credit_ret_t stream_ret;
-  credit_ret_t walk_ret;
 
   always_comb begin
     ctx_pop                 = 1'b0;
@@ -338,7 +307,7 @@ module gsw_egr_read
 
     unique case (st_q)
       ST_HEAD: begin
-        if (ctx_valid && !pnull_q) begin
+        if (ctx_valid && !pnull) begin
           if (remove && cur_rec.internal && cur_oldest) begin
             ctx_pop          = 1'b1;
             set_state        = 1'b1;
@@ -355,8 +324,8 @@ module gsw_egr_read
         if (xfer_accept && xfer.last) begin
           set_state = 1'b1;
           if (xfer.nullify) begin
-            set_state_val    = (fin_bad && !pnull_q && !underrun_q) ? REC_SENT_BAD : REC_SENT_RETRY;
-            stream_ret.valid = fin_bad && !pnull_q && !underrun_q && cur_rec.consumed;
+            set_state_val    = (fin_bad && !pnull && !underrun_q) ? REC_SENT_BAD : REC_SENT_RETRY;
+            stream_ret.valid = fin_bad && !pnull && !underrun_q && cur_rec.consumed;
           end else begin
             set_state_val = REC_SENT;
             ctx_pop       = 1'b1;
@@ -399,7 +368,7 @@ module gsw_egr_read
   always_comb begin
     start_discard = 1'b0;
     start_handoff = 1'b0;
-    if ((st_q == ST_HEAD) && ctx_valid && !cur_rec.internal && !pnull_q && cur_oldest) begin
+    if ((st_q == ST_HEAD) && ctx_valid && !cur_rec.internal && !pnull && cur_oldest) begin
       if (remove && fin_known) begin
         if ((cur_rec.cls == CLASS_NP) && fin_good) begin
           start_handoff = 1'b1;
@@ -419,10 +388,9 @@ module gsw_egr_read
   // read of its cells is outstanding once the buffer starts walking its list.
   logic     walk_last;
   rec_ptr_t after_cur;
-  logic     restart_drops_push;
 
   assign walk_last = walk_ptr_q == rm_ptr_q;
-  assign after_cur = wr_ptr_q - cur.rec - 1'b1;
+  assign after_cur = wr_ptr - cur.rec - 1'b1;
 
   always_comb begin
     restart            = 1'b0;
@@ -437,7 +405,7 @@ module gsw_egr_read
     end
     if (start_walk) begin
       restart            = 1'b1;
-      restart_ptr        = str_ptr_q + INFLIGHT_W'(hdr_accept);
+      restart_ptr        = str_ptr + INFLIGHT_W'(hdr_accept);
       restart_left       = '0;
       restart_drops_push = 1'b1;
     end
@@ -477,7 +445,7 @@ module gsw_egr_read
           if (start_walk) begin
             st_q       <= ST_WALK;
             rm_ptr_q   <= walk_target;
-            walk_ptr_q <= wr_ptr_q + INFLIGHT_W'(rec_push_i) - 1'b1;
+            walk_ptr_q <= wr_ptr + INFLIGHT_W'(rec_push_i) - 1'b1;
           end else if (start_handoff) begin
             st_q             <= ST_HANDOFF;
             handoff_q.valid  <= 1'b1;
@@ -504,7 +472,7 @@ module gsw_egr_read
               if (start_walk) begin
                 st_q       <= ST_WALK;
                 rm_ptr_q   <= walk_target;
-                walk_ptr_q <= wr_ptr_q + INFLIGHT_W'(rec_push_i) - 1'b1;
+                walk_ptr_q <= wr_ptr + INFLIGHT_W'(rec_push_i) - 1'b1;
               end else begin
                 st_q <= ST_HEAD;
               end
@@ -542,178 +510,70 @@ module gsw_egr_read
   end
 
   // --------------------------------------------------------------------------
-  // Rewind walk, newest record first
+  // Walk and freeze
   // --------------------------------------------------------------------------
-  // Records the port has not seen are dropped. Records it has seen stay and
-  // wait for their nullified completions, but their queues are rewound.
-  /* verilator lint_off UNUSEDSIGNAL */
-  egr_rec_t walk_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     walk_seen;
-  rec_ptr_t walk_offset;
-  logic     walk_step;
+  logic walk_step;
 
-  assign walk_rec  = rec_q[walk_ptr_q];
   assign walk_step = st_q == ST_WALK;
-  assign walk_offset = walk_ptr_q - ret_ptr_q;
-  assign walk_seen   = (INFLIGHT_W + 1)'(walk_offset) < str_count_q;
-
-  always_comb begin
-    rewind   = '0;
-    walk_ret = '0;
-    truncate = walk_step && walk_last;
-    if (walk_step && queued_q[walk_ptr_q]) begin
-      rewind.valid = !walk_rec.internal;
-      rewind.src   = walk_rec.src;
-      rewind.vc    = walk_rec.vc;
-      rewind.cls   = walk_rec.cls;
-      rewind.entry = walk_rec.entry;
-    end
-    walk_ret.valid        = walk_step && credit_q[walk_ptr_q] && walk_rec.consumed;
-    walk_ret.epoch        = walk_rec.epoch;
-    walk_ret.vc           = walk_rec.vc;
-    walk_ret.cls          = walk_rec.cls;
-    walk_ret.data_credits = walk_rec.entry.data_credits;
-  end
-
-  // Returns reach the credit gate a cycle late, which only delays a send
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_ret_o <= '0;
-    end else begin
-      credit_ret_o <= walk_step ? walk_ret : stream_ret;
-    end
-  end
-  assign freeze_o     = walk_step || (|freeze_tail_q) || pnull_q;
-
-  // ==========================================================================
-  // Completions from the port
-  // ==========================================================================
-  // Every TLP whose header the port took gets exactly one completion, in order.
-  rec_ptr_t seen_head;
-  logic     seen_empty;
-  logic     done_port_null;
-
-  gsw_fifo #(
-    .DEPTH(MAX_INFLIGHT),
-    .T    (rec_ptr_t)
-  ) u_seen_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .push_i (hdr_accept),
-    .data_i (cur.rec),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .full_o (),  // one entry per record at most
-    .pop_i  (egr_done_i.valid),
-    .data_o (seen_head),
-    .empty_o(seen_empty),
-    .count_o()
-    /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // A nullified completion for a TLP the engine did not nullify
-  assign done_port_null = egr_done_i.valid && egr_done_i.nullified
-                       && ((state_q[seen_head] == REC_SENT) || (state_q[seen_head] == REC_ISSUED));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pnull_q     <= 1'b0;
-      pnull_rec_q <= '0;
-    end else if (start_walk) begin
-      pnull_q <= 1'b0;
-    end else if (done_port_null && !pnull_q) begin
-      pnull_q     <= 1'b1;
-      pnull_rec_q <= seen_head;
-    end
-  end
+  assign freeze_o  = walk_step || (|freeze_tail_q) || pnull;
 
   // A walk or a nullified completion decided in this cycle freezes the
   // scheduler from the next one. The check stage drops on it, because the
   // issue stage after it is never dropped and would push into the walk.
-  assign freeze_start_o = start_walk || (done_port_null && !pnull_q);
+  assign freeze_start_o = start_walk || pnull_start;
 
   // ==========================================================================
-  // Retirement in issue order
+  // Records and retirement
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
-  egr_rec_t   ret_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  rec_state_e ret_state;
-  logic       ret_done;
-  logic       ret_sent;
-  logic       ret_ready;
-  logic       ret_release;
-  logic       ret_pop;
-  logic       ret_discard;
-  free_req_t  free_head;
-  logic       free_empty;
-  logic       free_pop;
-
-  assign ret_rec   = rec_q[ret_ptr_q];
-  assign ret_state = state_q[ret_ptr_q];
-  assign ret_done  = done_q[ret_ptr_q];
-  assign ret_sent  = (ret_state == REC_SENT) || (ret_state == REC_SENT_BAD)
-                  || (ret_state == REC_SENT_RETRY);
-
-  // Bad TLPs are discarded only here, once nothing before them can rewind
-  assign ret_discard = ret_sent && ret_done && (ret_state == REC_SENT_BAD);
-  assign ret_ready   = (count_q != '0) && !walk_step && !pnull_q
-                    && ((ret_sent && ret_done) || (ret_state == REC_REMOVED))
-                    && (!ret_discard || discard_ready_i);
-  assign ret_pop     = ret_ready && (str_count_q != '0);
-  assign ret_release = ret_pop && (ret_state != REC_SENT_RETRY) && queued_q[ret_ptr_q];
-  assign retire_take = ret_pop;
-  assign free_pop    = ret_pop && has_free_q[ret_ptr_q];
-
-  always_comb begin
-    discard_o = head_discard_q;
-    if (ret_discard && (count_q != '0) && !walk_step && !pnull_q) begin
-      discard_o.valid = 1'b1;
-      discard_o.src   = ret_rec.src;
-      discard_o.idx   = ret_rec.entry.idx;
-    end
-  end
-
-  gsw_fifo #(
-    .DEPTH(FREE_DEPTH),
-    .T    (free_req_t)
-  ) u_free_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .push_i (end_good),
-    .data_i (free_push_val),
-    .full_o (free_full),
-    .pop_i  (free_pop),
-    .data_o (free_head),
-    .empty_o(free_empty),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .count_o()  // the full flag is enough
-    /* verilator lint_on PINCONNECTEMPTY */
+  gsw_egr_rec u_rec (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .rec_push_i          (rec_push_i),
+    .rec_i               (rec_i),
+    .rec_count_o         (rec_count_o),
+    .credit_ret_o        (credit_ret_o),
+    .cur_ptr_i           (cur.rec),
+    .cur_rec_o           (cur_rec),
+    .rm_ptr_i            (rm_ptr_q),
+    .rm_rec_o            (rm_rec),
+    .wr_ptr_o            (wr_ptr),
+    .ret_ptr_o           (ret_ptr),
+    .str_ptr_o           (str_ptr),
+    .set_state_i         (set_state),
+    .set_state_ptr_i     (set_state_ptr),
+    .set_state_val_i     (set_state_val),
+    .stream_ret_i        (stream_ret),
+    .hdr_accept_i        (hdr_accept),
+    .end_good_i          (end_good),
+    .free_push_i         (free_push_val),
+    .free_full_o         (free_full),
+    .head_discard_i      (head_discard_q),
+    .walk_step_i         (walk_step),
+    .walk_last_i         (walk_last),
+    .walk_ptr_i          (walk_ptr_q),
+    .restart_i           (restart),
+    .restart_ptr_i       (restart_ptr),
+    .restart_left_i      (restart_left),
+    .restart_drops_push_i(restart_drops_push),
+    .next_valid_o        (next_valid),
+    .next_ptr_o          (next_ptr),
+    .next_rec_o          (next_rec),
+    .next_take_i         (hd_take),
+    .egr_done_i          (egr_done_i),
+    .pnull_clear_i       (start_walk),
+    .pnull_o             (pnull),
+    .pnull_rec_o         (pnull_rec),
+    .pnull_start_o       (pnull_start),
+    .retire_o            (retire_o),
+    .rewind_o            (rewind_o),
+    .posted_ret_o        (posted_ret_o),
+    .free_o              (free_o),
+    .discard_o           (discard_o),
+    .discard_ready_i     (discard_ready_i),
+    .int_tx_pop_o        (int_tx_pop_o),
+    .int_clear_o         (int_clear_o)
   );
 
-  // Cells go back only once the port confirms the TLP left un-nullified
-  always_comb begin
-    free_o       = free_head;
-    free_o.valid = free_pop && (ret_state == REC_SENT);
-  end
-
-  always_comb begin
-    retire       = '0;
-    retire.valid = ret_release && !ret_rec.internal;
-    retire.src   = ret_rec.src;
-    retire.vc    = ret_rec.vc;
-    retire.cls   = ret_rec.cls;
-
-    posted_ret       = '0;
-    posted_ret.valid = ret_release && !ret_rec.internal && (ret_rec.cls == CLASS_P);
-    posted_ret.src   = ret_rec.src;
-    posted_ret.vc    = ret_rec.vc;
-
-    int_tx_pop_o = ret_release && ret_rec.internal;
-    int_clear_o  = int_tx_pop_o || (walk_step && walk_rec.internal && queued_q[walk_ptr_q]);
-  end
 
   // Drop counts at the point of removal
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -724,7 +584,7 @@ module gsw_egr_read
       posted_drop_o <= 1'b0;
       cpl_drop_o    <= 1'b0;
       if ((st_q == ST_HEAD) && ctx_valid && remove && cur_rec.internal
-          && cur_oldest && !pnull_q) begin
+          && cur_oldest && !pnull) begin
         posted_drop_o <= cur_rec.cls == CLASS_P;
         cpl_drop_o    <= cur_rec.cls != CLASS_P;
       end
@@ -735,124 +595,15 @@ module gsw_egr_read
     end
   end
 
-  // ==========================================================================
-  // Record FIFO
-  // ==========================================================================
-  logic                    str_take;
 
-  // Records the stream has taken, either sent to the port or removed
-  assign str_take      = hdr_accept || (set_state && (set_state_val == REC_REMOVED));
-  assign truncate_ptr  = str_ptr_q;
-
-  always_ff @(posedge clk_i) begin
-    if (rec_push_i) begin
-      rec_q[wr_ptr_q] <= rec_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q    <= '0;
-      ret_ptr_q   <= '0;
-      hd_ptr_q    <= '0;
-      str_ptr_q   <= '0;
-      count_q     <= '0;
-      str_count_q <= '0;
-      hd_left_q   <= '0;
-      queued_q    <= '0;
-      credit_q    <= '0;
-      done_q      <= '0;
-      has_free_q  <= '0;
-      for (int rec = 0; rec < MAX_INFLIGHT; rec++) begin
-        state_q[rec] <= REC_ISSUED;
-      end
-    end else begin
-      if (rec_push_i) begin
-        state_q[wr_ptr_q]    <= REC_ISSUED;
-        queued_q[wr_ptr_q]   <= 1'b1;
-        credit_q[wr_ptr_q]   <= rec_i.consumed;
-        done_q[wr_ptr_q]     <= 1'b0;
-        has_free_q[wr_ptr_q] <= 1'b0;
-      end
-      if (set_state) begin
-        state_q[set_state_ptr] <= set_state_val;
-      end
-      if (stream_ret.valid) begin
-        credit_q[set_state_ptr] <= 1'b0;
-      end
-      if (end_good) begin
-        has_free_q[cur.rec] <= 1'b1;
-      end
-      if (egr_done_i.valid) begin
-        done_q[seen_head] <= 1'b1;
-      end
-
-      // A walked record keeps its place only if the port has seen it
-      if (walk_step) begin
-        queued_q[walk_ptr_q] <= 1'b0;
-        credit_q[walk_ptr_q] <= 1'b0;
-        if (walk_seen) begin
-          state_q[walk_ptr_q] <= REC_SENT_RETRY;
-        end
-      end
-
-      if (truncate) begin
-        wr_ptr_q <= truncate_ptr;
-        count_q  <= str_count_q;
-      end else begin
-        wr_ptr_q <= wr_ptr_q + INFLIGHT_W'(rec_push_i);
-        count_q  <= count_q + (INFLIGHT_W + 1)'(rec_push_i) - (INFLIGHT_W + 1)'(retire_take);
-      end
-      if (retire_take) begin
-        ret_ptr_q <= ret_ptr_q + 1'b1;
-      end
-      if (str_take) begin
-        str_ptr_q <= str_ptr_q + 1'b1;
-      end
-      str_count_q <= str_count_q + (INFLIGHT_W + 1)'(str_take) - (INFLIGHT_W + 1)'(retire_take);
-
-      if (restart) begin
-        hd_ptr_q  <= restart_ptr;
-        hd_left_q <= restart_left + (INFLIGHT_W + 1)'(rec_push_i && !restart_drops_push);
-      end else begin
-        hd_ptr_q  <= hd_ptr_q + INFLIGHT_W'(hd_take);
-        hd_left_q <= hd_left_q + (INFLIGHT_W + 1)'(rec_push_i) - (INFLIGHT_W + 1)'(hd_take);
-      end
-    end
-  end
-
-  // The queue manager sees retires and rewinds a cycle late, in their order.
-  // The freeze after a walk covers that cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_o     <= '0;
-      rewind_o     <= '0;
-      posted_ret_o <= '0;
-    end else begin
-      retire_o     <= retire;
-      rewind_o     <= rewind;
-      posted_ret_o <= posted_ret;
-    end
-  end
-
-  assign idle_o = (count_q == '0) && (st_q == ST_HEAD) && !handoff_q.valid
+  assign idle_o = (rec_count_o == '0) && (st_q == ST_HEAD) && !handoff_q.valid
                   && !head_discard_q.valid;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `GSW_ASSERT(record_push_has_room, !rec_push_i || (count_q < (INFLIGHT_W + 1)'(MAX_INFLIGHT)))
-  `GSW_ASSERT(no_push_while_walking, !(rec_push_i && (walk_step || pnull_q)))
   `GSW_ASSERT(xfer_held, (st_q == ST_CELLS) && xfer_valid && !egr_ready_i |=> xfer_valid)
-  `GSW_ASSERT(done_for_seen_record, !egr_done_i.valid || !seen_empty)
-  `GSW_ASSERT(done_nullified_when_expected,
-              !(egr_done_i.valid && !egr_done_i.nullified)
-              || (state_q[seen_head] == REC_SENT) || (state_q[seen_head] == REC_ISSUED))
   `GSW_ASSERT(handoff_held, !(handoff_q.valid && !handoff_ready_i) || (st_q == ST_HANDOFF))
-  `GSW_ASSERT(one_discard_source,
-              !(head_discard_q.valid && ret_discard && (count_q != '0) && !walk_step && !pnull_q))
-  `GSW_ASSERT(free_has_entry, !free_pop || !free_empty)
-  `GSW_ASSERT(stream_behind_issue, str_count_q <= count_q)
   `GSW_ASSERT(cell_beat_has_cell, !(xfer_valid && !xfer.hdr && !xfer.nullify) || data_valid)
   `GSW_ASSERT(cell_data_known, !(xfer_valid && !xfer.hdr) || !$isunknown(xfer.data))
 
