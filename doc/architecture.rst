@@ -375,9 +375,26 @@ of that egress rewinds its issue pointer to its head.
 
 The engine reads a cell only once the ingress has written it. An ingress that
 ends early closes the list with one filler cell and writes no link entry after
-it, so while the source still names that TLP the chase and the reads stop at
-its written count. The beat that closes a nullified TLP carries no cell,
-because the engine's data FIFO may be empty at that point.
+it. While the source still names that TLP in its progress, the chase and the
+reads stop at the written count given there. Once the source has moved on to
+its next TLP, they stop at the count in the source's end record, so the stop
+does not wait for the end status, which reaches the engine only some cycles
+later and is queried for the TLP at the head alone. The beat that closes a
+nullified TLP carries no cell, because the engine's data FIFO may be empty at
+that point. An assertion in the read engine checks that no cell beyond the
+count known from the progress or the end record is read or sent.
+
+Each source has one end record, shared by the engines. It holds the header
+entry and the written count of the last TLP of the source whose list closed
+with fewer cells than its descriptor declares. A list may close before or after
+its entry is enqueued, so each source keeps its last two closed lists and its
+last two enqueues, and a TLP is judged at whichever of the two events comes
+last. The record is dropped when its header entry is written, closed or
+enqueued again, so it never gives the count of an earlier TLP in the same
+entry. A TLP that neither the progress nor the record names is read to the
+length of its descriptor, which is right for a complete list. The stop is
+therefore exact unless a source closes a second short list before an engine
+has finished reading the first.
 
 1.6.1 Issue Pipeline
 --------------------

@@ -15,6 +15,7 @@ gsw_qm_queues.sv
 gsw_qm.sv
 gsw_fc_gate.sv
 gsw_egr_sched.sv
+gsw_egr_end.sv
 gsw_egr_fetch.sv
 gsw_egr_rec.sv
 gsw_egr_read.sv

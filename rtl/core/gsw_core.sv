@@ -148,6 +148,19 @@ module gsw_core
   end
 
   // --------------------------------------------------------------------------
+  // End records of short TLPs
+  // --------------------------------------------------------------------------
+  end_rec_t [NUM_PORTS-1:0] end_rec;
+
+  gsw_egr_end u_end (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .prog_i(prog),
+    .enq_i (enq),
+    .end_o (end_rec)
+  );
+
+  // --------------------------------------------------------------------------
   // Egress engines
   // --------------------------------------------------------------------------
   handoff_t [NUM_PORTS-1:0] handoff;
@@ -227,6 +240,7 @@ module gsw_core
       .fin_query_o    (fin_query[port]),
       .fin_state_i    (fin_state[port]),
       .prog_i         (prog),
+      .end_i          (end_rec),
       .hdr_rd_o       (hdr_rd_req[port]),
       .hdr_rd_gnt_i   (hdr_rd_gnt[port]),
       .hdr_rd_i       (hdr_rd_rsp[port]),

@@ -23,6 +23,7 @@ module gsw_egr_fetch
 
   // Buffer
   input  ing_prog_t    [NUM_PORTS-1:0]    prog_i,
+  input  end_rec_t     [NUM_PORTS-1:0]    end_i,
   output hdr_rd_req_t                     hdr_rd_o,
   input  logic                            hdr_rd_gnt_i,
   input  hdr_rd_rsp_t                     hdr_rd_i,
@@ -61,16 +62,6 @@ module gsw_egr_fetch
     port_id_t src;
     hdr_idx_t idx;
   } hdr_tok_t;
-
-  // Only the length fields of the descriptor count here
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic cell_cnt_t cells_of(tlp_desc_t desc);
-    if (desc.inline_data) begin
-      return '0;
-    end
-    return CELL_CNT_W'((int'(desc.pay_dw) + LANES - 1) >> LANE_W);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Header stage
@@ -174,7 +165,9 @@ module gsw_egr_fetch
   logic       link_granted;
   logic       link_rsp;
   ing_prog_t  ch_prog;
+  end_rec_t   ch_end;
   logic       ch_named;
+  logic       ch_limited;
   logic       ch_complete;
   logic       ch_link_ready;
   logic       ch_push;
@@ -191,7 +184,9 @@ module gsw_egr_fetch
   assign ch_ctx    = ctx_q[ctx_ch_q];
   assign ch_active = ctx_chase_left_q != '0;
   assign ch_prog   = prog_i[ch_ctx.src];
+  assign ch_end    = end_i[ch_ctx.src];
   assign ch_named  = ch_prog.idx == ch_ctx.idx;
+  assign ch_limited = ch_named || (ch_end.valid && (ch_end.idx == ch_ctx.idx));
   assign ch_complete = !(ch_prog.active && ch_named);
 
   // The link entry of a group is written once the next group is complete.
@@ -202,10 +197,10 @@ module gsw_egr_fetch
   assign link_has_next  = link_next_base < (CELL_CNT_W + 1)'(ch_ctx.cells);
 
   // An ingress that ended early closed its list with one filler cell and
-  // wrote no link entry after it. While the source still names the TLP, the
-  // chase and the reads stop at its written count.
-  assign ch_written     = (CELL_CNT_W + 1)'(ch_prog.cells_written);
-  assign ch_link_ready  = ch_complete ? (!ch_named || (ch_written > link_next_base))
+  // wrote no link entry after it. The chase and the reads stop at its written
+  // count, from the source's progress and then from its end record.
+  assign ch_written     = (CELL_CNT_W + 1)'(ch_named ? ch_prog.cells_written : ch_end.cells);
+  assign ch_link_ready  = ch_complete ? (!ch_limited || (ch_written > link_next_base))
                                       : (ch_written >= link_group_end);
   assign link_issue     = ch_active && ch_loaded_q && !ch_next_valid_q && !link_req_q
                        && (link_pipe_q == '0) && link_has_next && ch_link_ready;
@@ -340,8 +335,8 @@ module gsw_egr_fetch
   logic       cell_load;
 
   assign cell_granted = cell_req_q && cell_rd_gnt_i;
-  assign rd_written   = (prog_i[addr_head.src].idx != addr_head.idx)
-                     || (prog_i[addr_head.src].cells_written > addr_head.number);
+  assign rd_written   = cell_written(prog_i[addr_head.src], end_i[addr_head.src], addr_head.idx,
+                                     addr_head.number);
 
   always_comb begin
     data_inflight = $bits(data_inflight)'(cell_req_q);
@@ -467,6 +462,10 @@ module gsw_egr_fetch
               link_rd_o.valid && !link_rd_gnt_i && !restart_i |=> $stable(link_rd_o))
   `GSW_ASSERT(cell_request_held,
               cell_rd_o.valid && !cell_rd_gnt_i && !restart_i |=> $stable(cell_rd_o))
+  `GSW_ASSERT(cell_read_written,
+              !cell_granted
+              || cell_written(prog_i[cell_ent_q.src], end_i[cell_ent_q.src], cell_ent_q.idx,
+                              cell_ent_q.number))
   `GSW_ASSERT(cells_within_tlp, !ctx_valid_o || (ctx_o.cells <= CELL_CNT_W'(MAX_TLP_CELLS)))
 
 endmodule

@@ -135,6 +135,39 @@ package gsw_egr_pkg;
     logic bad;
   } fin_state_t;
 
+  // Written count of the last TLP of a source whose cell list closed short
+  typedef struct packed {
+    logic      valid;
+    hdr_idx_t  idx;
+    cell_cnt_t cells;
+  } end_rec_t;
+
+  // Cells a descriptor declares
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the length fields of the descriptor count here
+  function automatic cell_cnt_t cells_of(input tlp_desc_t desc);
+    if (desc.inline_data) begin
+      return '0;
+    end
+    return CELL_CNT_W'((int'(desc.pay_dw) + LANES - 1) >> LANE_W);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Cell of an entry that its source may have written. The source's progress
+  // gives the count while it names the entry, and the end record after that.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic cell_written(input ing_prog_t prog, input end_rec_t rec,
+                                        input hdr_idx_t idx, input cell_cnt_t number);
+    if (prog.idx == idx) begin
+      return prog.cells_written > number;
+    end
+    if (rec.valid && (rec.idx == idx)) begin
+      return rec.cells > number;
+    end
+    return 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Candidate between the pick and the issue
   typedef struct packed {
     logic       valid;

@@ -30,6 +30,7 @@ module gsw_egr_read
 
   // Buffer
   input  ing_prog_t    [NUM_PORTS-1:0]    prog_i,
+  input  end_rec_t     [NUM_PORTS-1:0]    end_i,
   output hdr_rd_req_t                     hdr_rd_o,
   input  logic                            hdr_rd_gnt_i,
   input  hdr_rd_rsp_t                     hdr_rd_i,
@@ -134,6 +135,7 @@ module gsw_egr_read
     .next_rec_i   (next_rec),
     .next_take_o  (hd_take),
     .prog_i       (prog_i),
+    .end_i        (end_i),
     .hdr_rd_o     (hdr_rd_o),
     .hdr_rd_gnt_i (hdr_rd_gnt_i),
     .hdr_rd_i     (hdr_rd_i),
@@ -605,6 +607,9 @@ module gsw_egr_read
   `GSW_ASSERT(xfer_held, (st_q == ST_CELLS) && xfer_valid && !egr_ready_i |=> xfer_valid)
   `GSW_ASSERT(handoff_held, !(handoff_q.valid && !handoff_ready_i) || (st_q == ST_HANDOFF))
   `GSW_ASSERT(cell_beat_has_cell, !(xfer_valid && !xfer.hdr && !xfer.nullify) || data_valid)
+  `GSW_ASSERT(cell_sent_written,
+              !((st_q == ST_CELLS) && xfer_accept && !xfer.nullify)
+              || cell_written(prog_i[cur.src], end_i[cur.src], cur.idx, sent_q))
   `GSW_ASSERT(cell_data_known, !(xfer_valid && !xfer.hdr) || !$isunknown(xfer.data))
 
 endmodule
