@@ -396,6 +396,27 @@ length of its descriptor, which is right for a complete list. The stop is
 therefore exact unless a source closes a second short list before an engine
 has finished reading the first.
 
+When a VC leaves the ready state while the port stays in DL_Active (software
+clears VC1's enable), the engine removes the records of that VC and keeps the
+others. No TLP starts on a VC that is not ready, and a TLP of the leaving VC
+that has started is ended nullified at once. With the head idle, the engine
+then walks every record it holds, newest first, as for an underrun, but takes
+only the records of the leaving VC that have not started or were cut short for
+the leave. Their queues are rewound and their credits given back, and the gate
+ignores these returns because the VC is not ready. A record that has not
+started is marked removed and is passed over without a read when it reaches
+the head, and a record cut short waits for its nullified completion. Records
+of the other VCs keep their places and are sent in order after the walk, from
+which the read pipeline restarts at the first record not started. The
+scheduler is frozen for the walk as for an underrun, and a TLP issued in the
+cycle in which its VC leaves the ready state is among the records walked. A
+record that waits at the head on a VC that is not ready starts the same walk,
+so no record can hold the engine on such a VC. A VC that leaves the ready
+state while the port's flush register is set, or in the cycle in which the
+port state sets it, is handled by the flush rule (1.6.2) instead. A leave that
+has been taken is walked to its end even if the port is flushed meanwhile,
+because only the walk rewinds the queue of a TLP cut short for it.
+
 1.6.1 Issue Pipeline
 --------------------
 

@@ -481,6 +481,15 @@ outcomes, and the ordering rules of 3.6.4 hold among those that are sent. A
 TLP routed to the port after it has been in DL_Active for two cycles is sent,
 and one routed after it has been out of DL_Active for two cycles is flushed.
 
+When VC1 of a port leaves the ready state while the port stays in DL_Active
+(its enable is cleared in the bridge's VC capability), no TLP starts on VC1
+from that cycle, and a TLP on VC1 that has started is ended nullified. VC0
+traffic of the port goes on. The TLPs held for the port on VC1, including one
+cut short, stay queued in their order and are sent once VC1 is enabled and
+initialized again, on credits counted from that initialization. If the port
+is contained or leaves DL_Active while they are held, they are flushed under
+the rules above.
+
 A TLP may be sent while it is still being received (cut-through). If its
 received copy then fails, the copy sent on is nullified and not sent again. A
 TLP that was nullified at the egress for any other reason is sent again.

@@ -15,6 +15,7 @@ module gsw_egr_fetch
 
   // Next issued record to read
   input  logic                            next_valid_i,
+  input  logic                            next_skip_i,  // removed record, passed over unread
   input  rec_ptr_t                        next_ptr_i,
   /* verilator lint_off UNUSEDSIGNAL */
   input  egr_rec_t                        next_rec_i,  // source, index and kind only
@@ -58,6 +59,8 @@ module gsw_egr_fetch
   typedef struct packed {
     logic     valid;
     logic     noread;
+    logic     skip;
+    vc_id_t   vc;
     rec_ptr_t rec;
     port_id_t src;
     hdr_idx_t idx;
@@ -116,7 +119,9 @@ module gsw_egr_fetch
       end
       if (hdr_req_load) begin
         hdr_req_q.valid  <= 1'b1;
-        hdr_req_q.noread <= next_rec_i.internal || next_rec_i.flush;
+        hdr_req_q.noread <= next_rec_i.internal || next_rec_i.flush || next_skip_i;
+        hdr_req_q.skip   <= next_skip_i;
+        hdr_req_q.vc     <= next_rec_i.vc;
         hdr_req_q.rec    <= next_ptr_i;
         hdr_req_q.src    <= next_rec_i.src;
         hdr_req_q.idx    <= next_rec_i.entry.idx;
@@ -133,6 +138,8 @@ module gsw_egr_fetch
     ctx_push_val        = '0;
     ctx_push_val.rec    = tok.rec;
     ctx_push_val.noread = tok.noread;
+    ctx_push_val.skip   = tok.skip;
+    ctx_push_val.vc     = tok.vc;
     ctx_push_val.src    = tok.src;
     ctx_push_val.idx    = tok.idx;
     if (!tok.noread) begin

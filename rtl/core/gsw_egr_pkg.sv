@@ -207,6 +207,8 @@ package gsw_egr_pkg;
   typedef struct packed {
     rec_ptr_t                                rec;
     logic                                    noread;
+    logic                                    skip;
+    vc_id_t                                  vc;
     port_id_t                                src;
     hdr_idx_t                                idx;
     cell_cnt_t                               cells;

@@ -49,7 +49,9 @@ module gsw_egr_read
   input  logic                            egr_ready_i,
   input  egr_done_t                       egr_done_i,
   input  logic                            flush_i,
+  input  logic                            flush_next_i,
   input  logic                            contained_i,
+  input  logic         [NUM_VCS-1:0]      vc_ready_i,
 
   // Internal function
   /* verilator lint_off UNUSEDSIGNAL */
@@ -96,7 +98,13 @@ module gsw_egr_read
   logic       pnull;
   rec_ptr_t   pnull_rec;
   logic       pnull_start;
+  logic [INFLIGHT_W:0] unstarted;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rec_state_e cur_state;  // checked against the context only
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       next_valid;
+  logic       walk_step;
+  logic       next_skip;
   rec_ptr_t   next_ptr;
   egr_rec_t   next_rec;
   logic       hd_take;
@@ -130,7 +138,8 @@ module gsw_egr_read
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .restart_i    (restart),
-    .next_valid_i (next_valid),
+    .next_valid_i (next_valid && !walk_step),
+    .next_skip_i  (next_skip),
     .next_ptr_i   (next_ptr),
     .next_rec_i   (next_rec),
     .next_take_o  (hd_take),
@@ -166,6 +175,22 @@ module gsw_egr_read
   rec_ptr_t      walk_ptr_q;
   logic [1:0]    freeze_tail_q;
 
+  // VCs that left the ready state, and the walk that removes their records
+  logic [NUM_VCS-1:0] vc_ready_q;
+  logic [NUM_VCS-1:0] leave_q;
+  logic [NUM_VCS-1:0] leave_vc_q;
+  logic [NUM_VCS-1:0] leave_now;
+  logic [NUM_VCS-1:0] head_stuck;
+  logic               walk_leave_q;
+  vc_id_t             cur_vc_q;
+  logic               leave_go;
+  logic               leave_take;
+  logic               leave_cut;
+  logic               start_leave;
+  logic               vc_open;
+  logic               cur_gone;
+  logic               head_open;
+
   fin_query_t    query_q;
   fin_query_t    query;
   logic          fin_known;
@@ -177,11 +202,31 @@ module gsw_egr_read
   logic          xfer_accept;
   egr_xfer_t     xfer;
 
+  // A record removed by a VC leaving the ready state is passed over at the head
+  assign cur_gone  = ctx_valid && cur.skip;
+
+  // A VC that leaves the ready state while the port stays in DL_Active, or a
+  // head record waiting on such a VC. Once taken, the leave is carried through
+  // even if the port is flushed after it, because a TLP cut short for it is
+  // rewound only by the walk.
+  assign head_open = ctx_valid && !pnull && !leave_go && !cur_gone;
+  assign vc_open   = vc_ready_i[cur.vc];
+
+  always_comb begin
+    head_stuck = '0;
+    if ((st_q == ST_HEAD) && ctx_valid && !cur_gone && !remove && !vc_open) begin
+      head_stuck[cur.vc] = 1'b1;
+    end
+  end
+
+  assign leave_now = ((vc_ready_q & ~vc_ready_i) | head_stuck)
+                   & {NUM_VCS{!flush_i && !flush_next_i}};
+  assign leave_go  = leave_q != '0;
 
   // End status of the TLP at the head, valid once the query has settled
   always_comb begin
     query       = '0;
-    query.valid = ctx_valid && !cur_rec.internal;
+    query.valid = ctx_valid && !cur_rec.internal && !cur_gone;
     query.src   = cur.src;
     query.idx   = cur.idx;
   end
@@ -206,8 +251,10 @@ module gsw_egr_read
   assign cur_ahead = !(cur_prog.active && (cur_prog.idx == cur.idx))
                   || ((cur_prog.cells_written + CELL_CNT_W'(CUT_THROUGH_SLACK)) >= cur.cells);
 
-  // The port ended the TLP itself when it ran dry, so ours ends nullified too
-  assign end_now = fin_bad || underrun_q || pnull;
+  // The port ended the TLP itself when it ran dry, so ours ends nullified too.
+  // A TLP whose VC left the ready state is cut short the same way.
+  assign leave_cut = (st_q == ST_CELLS) && leave_q[cur_vc_q];
+  assign end_now   = fin_bad || underrun_q || pnull || leave_cut;
 
   always_comb begin
     xfer_valid = 1'b0;
@@ -218,7 +265,7 @@ module gsw_egr_read
     unique case (st_q)
       ST_HEAD: begin
         xfer.hdr = 1'b1;
-        if (ctx_valid && !remove && !pnull && (gap_q == '0)) begin
+        if (head_open && !remove && vc_open && (gap_q == '0)) begin
           if (cur_rec.internal) begin
             xfer_valid = 1'b1;
             xfer.last  = 1'b1;
@@ -277,8 +324,12 @@ module gsw_egr_read
 
   // The walk reaches back to the oldest TLP the port ended nullified
   assign walk_target = pnull ? pnull_rec : cur.rec;
-  assign start_walk  = ((st_q == ST_HEAD) && pnull)
-                    || (end_nullified && !(fin_bad && !pnull && !underrun_q));
+  assign start_walk  = ((st_q == ST_HEAD) && pnull) || (end_nullified && (pnull || underrun_q));
+
+  // The leave walk visits every record, newest first, and takes only those of
+  // the leaving VCs that the port has not seen or that were just cut short
+  assign leave_take  = (st_q == ST_HEAD) && !pnull && leave_go;
+  assign start_leave = leave_take && ((rec_count_o != '0) || rec_push_i);
 
   always_comb begin
     free_push_val       = '0;
@@ -309,8 +360,12 @@ module gsw_egr_read
 
     unique case (st_q)
       ST_HEAD: begin
-        if (ctx_valid && !pnull) begin
-          if (remove && cur_rec.internal && cur_oldest) begin
+        if (ctx_valid && !pnull && !leave_go) begin
+          if (cur_gone) begin
+            ctx_pop       = 1'b1;
+            set_state     = 1'b1;
+            set_state_val = REC_REMOVED;
+          end else if (remove && cur_rec.internal && cur_oldest) begin
             ctx_pop          = 1'b1;
             set_state        = 1'b1;
             set_state_val    = REC_REMOVED;
@@ -370,7 +425,7 @@ module gsw_egr_read
   always_comb begin
     start_discard = 1'b0;
     start_handoff = 1'b0;
-    if ((st_q == ST_HEAD) && ctx_valid && !cur_rec.internal && !pnull && cur_oldest) begin
+    if ((st_q == ST_HEAD) && head_open && !cur_rec.internal && cur_oldest) begin
       if (remove && fin_known) begin
         if ((cur_rec.cls == CLASS_NP) && fin_good) begin
           start_handoff = 1'b1;
@@ -411,6 +466,11 @@ module gsw_egr_read
       restart_left       = '0;
       restart_drops_push = 1'b1;
     end
+    if (start_leave) begin
+      restart      = 1'b1;
+      restart_ptr  = str_ptr;
+      restart_left = unstarted;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -428,8 +488,15 @@ module gsw_egr_read
       query_q        <= '0;
       freeze_tail_q  <= '0;
       gap_q          <= '0;
+      vc_ready_q     <= '0;
+      cur_vc_q       <= '0;
+      leave_q        <= '0;
+      leave_vc_q     <= '0;
+      walk_leave_q   <= 1'b0;
     end else begin
       query_q       <= query;
+      vc_ready_q    <= vc_ready_i;
+      leave_q       <= (leave_take ? '0 : leave_q) | leave_now;
       freeze_tail_q <= {freeze_tail_q[0], st_q == ST_WALK};
       if ((st_q == ST_CELLS) && xfer_accept && xfer.last) begin
         gap_q <= GAP_W'(POST_TLP_GAP);
@@ -448,6 +515,12 @@ module gsw_egr_read
             st_q       <= ST_WALK;
             rm_ptr_q   <= walk_target;
             walk_ptr_q <= wr_ptr + INFLIGHT_W'(rec_push_i) - 1'b1;
+          end else if (start_leave) begin
+            st_q         <= ST_WALK;
+            rm_ptr_q     <= ret_ptr;
+            walk_ptr_q   <= wr_ptr + INFLIGHT_W'(rec_push_i) - 1'b1;
+            walk_leave_q <= 1'b1;
+            leave_vc_q   <= leave_q;
           end else if (start_handoff) begin
             st_q             <= ST_HANDOFF;
             handoff_q.valid  <= 1'b1;
@@ -460,7 +533,8 @@ module gsw_egr_read
             head_discard_q.src   <= cur.src;
             head_discard_q.idx   <= cur.idx;
           end else if (xfer_accept && !xfer.last) begin
-            st_q <= ST_CELLS;
+            st_q     <= ST_CELLS;
+            cur_vc_q <= cur_rec.vc;
           end
         end
         ST_CELLS: begin
@@ -501,7 +575,8 @@ module gsw_egr_read
         ST_WALK: begin
           walk_ptr_q <= walk_ptr_q - 1'b1;
           if (walk_last) begin
-            st_q <= ST_HEAD;
+            st_q         <= ST_HEAD;
+            walk_leave_q <= 1'b0;
           end
         end
         default: begin
@@ -514,15 +589,13 @@ module gsw_egr_read
   // --------------------------------------------------------------------------
   // Walk and freeze
   // --------------------------------------------------------------------------
-  logic walk_step;
-
   assign walk_step = st_q == ST_WALK;
   assign freeze_o  = walk_step || (|freeze_tail_q) || pnull;
 
   // A walk or a nullified completion decided in this cycle freezes the
   // scheduler from the next one. The check stage drops on it, because the
   // issue stage after it is never dropped and would push into the walk.
-  assign freeze_start_o = start_walk || pnull_start;
+  assign freeze_start_o = start_walk || start_leave || pnull_start;
 
   // ==========================================================================
   // Records and retirement
@@ -536,11 +609,13 @@ module gsw_egr_read
     .credit_ret_o        (credit_ret_o),
     .cur_ptr_i           (cur.rec),
     .cur_rec_o           (cur_rec),
+    .cur_state_o         (cur_state),
     .rm_ptr_i            (rm_ptr_q),
     .rm_rec_o            (rm_rec),
     .wr_ptr_o            (wr_ptr),
     .ret_ptr_o           (ret_ptr),
     .str_ptr_o           (str_ptr),
+    .unstarted_o         (unstarted),
     .set_state_i         (set_state),
     .set_state_ptr_i     (set_state_ptr),
     .set_state_val_i     (set_state_val),
@@ -553,11 +628,14 @@ module gsw_egr_read
     .walk_step_i         (walk_step),
     .walk_last_i         (walk_last),
     .walk_ptr_i          (walk_ptr_q),
+    .walk_leave_i        (walk_leave_q),
+    .leave_vc_i          (leave_vc_q),
     .restart_i           (restart),
     .restart_ptr_i       (restart_ptr),
     .restart_left_i      (restart_left),
     .restart_drops_push_i(restart_drops_push),
     .next_valid_o        (next_valid),
+    .next_skip_o         (next_skip),
     .next_ptr_o          (next_ptr),
     .next_rec_o          (next_rec),
     .next_take_i         (hd_take),
@@ -585,8 +663,7 @@ module gsw_egr_read
     end else begin
       posted_drop_o <= 1'b0;
       cpl_drop_o    <= 1'b0;
-      if ((st_q == ST_HEAD) && ctx_valid && remove && cur_rec.internal
-          && cur_oldest && !pnull) begin
+      if ((st_q == ST_HEAD) && head_open && remove && cur_rec.internal && cur_oldest) begin
         posted_drop_o <= cur_rec.cls == CLASS_P;
         cpl_drop_o    <= cur_rec.cls != CLASS_P;
       end
@@ -607,6 +684,12 @@ module gsw_egr_read
   `GSW_ASSERT(xfer_held, (st_q == ST_CELLS) && xfer_valid && !egr_ready_i |=> xfer_valid)
   `GSW_ASSERT(handoff_held, !(handoff_q.valid && !handoff_ready_i) || (st_q == ST_HANDOFF))
   `GSW_ASSERT(cell_beat_has_cell, !(xfer_valid && !xfer.hdr && !xfer.nullify) || data_valid)
+  `GSW_ASSERT(no_start_on_idle_vc, !(hdr_accept && !remove) || vc_ready_i[cur_rec.vc])
+  `GSW_ASSERT(skip_matches_state, !ctx_valid || (cur.skip == (cur_state == REC_REMOVED))
+                                  || (st_q != ST_HEAD))
+  `GSW_ASSERT(no_cell_on_left_vc,
+              !((st_q == ST_CELLS) && xfer_accept && !xfer.nullify) || !leave_q[cur_rec.vc])
+  `GSW_ASSERT(cells_keep_vc, (st_q != ST_CELLS) || !ctx_valid || (cur_vc_q == cur_rec.vc))
   `GSW_ASSERT(cell_sent_written,
               !((st_q == ST_CELLS) && xfer_accept && !xfer.nullify)
               || cell_written(prog_i[cur.src], end_i[cur.src], cur.idx, sent_q))

@@ -21,11 +21,13 @@ module gsw_egr_rec
   // Record reads of the stream
   input  rec_ptr_t                        cur_ptr_i,
   output egr_rec_t                        cur_rec_o,
+  output rec_state_e                      cur_state_o,
   input  rec_ptr_t                        rm_ptr_i,
   output egr_rec_t                        rm_rec_o,
   output rec_ptr_t                        wr_ptr_o,
   output rec_ptr_t                        ret_ptr_o,
   output rec_ptr_t                        str_ptr_o,
+  output logic [INFLIGHT_W:0]             unstarted_o,
 
   // Stream events
   input  logic                            set_state_i,
@@ -42,6 +44,8 @@ module gsw_egr_rec
   input  logic                            walk_step_i,
   input  logic                            walk_last_i,
   input  rec_ptr_t                        walk_ptr_i,
+  input  logic                            walk_leave_i,
+  input  logic         [NUM_VCS-1:0]      leave_vc_i,
 
   // Read pipeline feed
   input  logic                            restart_i,
@@ -49,6 +53,7 @@ module gsw_egr_rec
   input  logic [INFLIGHT_W:0]             restart_left_i,
   input  logic                            restart_drops_push_i,
   output logic                            next_valid_o,
+  output logic                            next_skip_o,
   output rec_ptr_t                        next_ptr_o,
   output egr_rec_t                        next_rec_o,
   input  logic                            next_take_i,
@@ -114,11 +119,14 @@ module gsw_egr_rec
 
   assign rec_count_o  = count_q;
   assign cur_rec_o    = rec_q[cur_ptr_i];
+  assign cur_state_o  = state_q[cur_ptr_i];
+  assign unstarted_o  = count_q - str_count_q;
   assign rm_rec_o     = rec_q[rm_ptr_i];
   assign wr_ptr_o     = wr_ptr_q;
   assign ret_ptr_o    = ret_ptr_q;
   assign str_ptr_o    = str_ptr_q;
   assign next_valid_o = hd_left_q != '0;
+  assign next_skip_o  = state_q[hd_ptr_q] == REC_REMOVED;
   assign next_ptr_o   = hd_ptr_q;
   assign next_rec_o   = rec_q[hd_ptr_q];
   assign pnull_o      = pnull_q;
@@ -129,29 +137,38 @@ module gsw_egr_rec
   // ==========================================================================
   // Records the port has not seen are dropped. Records it has seen stay and
   // wait for their nullified completions, but their queues are rewound.
+  // A leave walk takes only the records of the leaving VCs that have not
+  // started or were cut short for the leave, and leaves the others in place.
   /* verilator lint_off UNUSEDSIGNAL */
   egr_rec_t    walk_rec;
   /* verilator lint_on UNUSEDSIGNAL */
+  rec_state_e  walk_state;
   logic        walk_seen;
+  logic        walk_take;
+  logic        leave_hit;
   rec_ptr_t    walk_offset;
   credit_ret_t walk_ret;
 
   assign walk_rec    = rec_q[walk_ptr_i];
+  assign walk_state  = state_q[walk_ptr_i];
   assign walk_offset = walk_ptr_i - ret_ptr_q;
   assign walk_seen   = (INFLIGHT_W + 1)'(walk_offset) < str_count_q;
+  assign leave_hit   = leave_vc_i[walk_rec.vc] && !walk_rec.flush && queued_q[walk_ptr_i]
+                    && ((walk_state == REC_ISSUED) || (walk_state == REC_SENT_RETRY));
+  assign walk_take   = walk_step_i && (!walk_leave_i || leave_hit);
 
   always_comb begin
     rewind   = '0;
     walk_ret = '0;
-    truncate = walk_step_i && walk_last_i;
-    if (walk_step_i && queued_q[walk_ptr_i]) begin
+    truncate = walk_step_i && walk_last_i && !walk_leave_i;
+    if (walk_take && queued_q[walk_ptr_i]) begin
       rewind.valid = !walk_rec.internal;
       rewind.src   = walk_rec.src;
       rewind.vc    = walk_rec.vc;
       rewind.cls   = walk_rec.cls;
       rewind.entry = walk_rec.entry;
     end
-    walk_ret.valid        = walk_step_i && credit_q[walk_ptr_i] && walk_rec.consumed;
+    walk_ret.valid        = walk_take && credit_q[walk_ptr_i] && walk_rec.consumed;
     walk_ret.epoch        = walk_rec.epoch;
     walk_ret.vc           = walk_rec.vc;
     walk_ret.cls          = walk_rec.cls;
@@ -289,7 +306,7 @@ module gsw_egr_rec
     posted_ret.vc    = ret_rec.vc;
 
     int_tx_pop_o = ret_release && ret_rec.internal;
-    int_clear_o  = int_tx_pop_o || (walk_step_i && walk_rec.internal && queued_q[walk_ptr_i]);
+    int_clear_o  = int_tx_pop_o || (walk_take && walk_rec.internal && queued_q[walk_ptr_i]);
   end
 
   // ==========================================================================
@@ -342,10 +359,14 @@ module gsw_egr_rec
       end
 
       // A walked record keeps its place only if the port has seen it
-      if (walk_step_i) begin
+      if (walk_take) begin
         queued_q[walk_ptr_i] <= 1'b0;
         credit_q[walk_ptr_i] <= 1'b0;
-        if (walk_seen) begin
+        if (walk_leave_i) begin
+          if (walk_state == REC_ISSUED) begin
+            state_q[walk_ptr_i] <= REC_REMOVED;
+          end
+        end else if (walk_seen) begin
           state_q[walk_ptr_i] <= REC_SENT_RETRY;
         end
       end
@@ -402,5 +423,7 @@ module gsw_egr_rec
               !(head_discard_i.valid && ret_discard && (count_q != '0) && !walk_step_i && !pnull_q))
   `GSW_ASSERT(free_has_entry, !free_pop || !free_empty)
   `GSW_ASSERT(stream_behind_issue, str_count_q <= count_q)
+  `GSW_ASSERT(leave_takes_unstarted,
+              !(walk_take && walk_leave_i && (walk_state == REC_ISSUED)) || !walk_seen)
 
 endmodule
