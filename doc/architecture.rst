@@ -397,9 +397,47 @@ of that egress rewinds its issue pointer to its head.
 
 The engine reads a cell only once the ingress has written it. An ingress that
 ends early closes the list with one filler cell and writes no link entry after
-it, so while the source still names that TLP the chase and the reads stop at
-its written count. The beat that closes a nullified TLP carries no cell,
-because the engine's data FIFO may be empty at that point.
+it. While the source still names that TLP in its progress, the chase and the
+reads stop at the written count given there. Once the source has moved on to
+its next TLP, they stop at the count in the source's end record, so the stop
+does not wait for the end status, which reaches the engine only some cycles
+later and is queried for the TLP at the head alone. The beat that closes a
+nullified TLP carries no cell, because the engine's data FIFO may be empty at
+that point. An assertion in the read engine checks that no cell beyond the
+count known from the progress or the end record is read or sent.
+
+Each source has one end record, shared by the engines. It holds the header
+entry and the written count of the last TLP of the source whose list closed
+with fewer cells than its descriptor declares. A list may close before or after
+its entry is enqueued, so each source keeps its last two closed lists and its
+last two enqueues, and a TLP is judged at whichever of the two events comes
+last. The record is dropped when its header entry is written, closed or
+enqueued again, so it never gives the count of an earlier TLP in the same
+entry. A TLP that neither the progress nor the record names is read to the
+length of its descriptor, which is right for a complete list. The stop is
+therefore exact unless a source closes a second short list before an engine
+has finished reading the first.
+
+When a VC leaves the ready state while the port stays in DL_Active (software
+clears VC1's enable), the engine removes the records of that VC and keeps the
+others. No TLP starts on a VC that is not ready, and a TLP of the leaving VC
+that has started is ended nullified at once. With the head idle, the engine
+then walks every record it holds, newest first, as for an underrun, but takes
+only the records of the leaving VC that have not started or were cut short for
+the leave. Their queues are rewound and their credits given back, and the gate
+ignores these returns because the VC is not ready. A record that has not
+started is marked removed and is passed over without a read when it reaches
+the head, and a record cut short waits for its nullified completion. Records
+of the other VCs keep their places and are sent in order after the walk, from
+which the read pipeline restarts at the first record not started. The
+scheduler is frozen for the walk as for an underrun, and a TLP issued in the
+cycle in which its VC leaves the ready state is among the records walked. A
+record that waits at the head on a VC that is not ready starts the same walk,
+so no record can hold the engine on such a VC. A VC that leaves the ready
+state while the port's flush register is set, or in the cycle in which the
+port state sets it, is handled by the flush rule (1.6.2) instead. A leave that
+has been taken is walked to its end even if the port is flushed meanwhile,
+because only the walk rewinds the queue of a TLP cut short for it.
 
 1.6.1 Issue Pipeline
 --------------------

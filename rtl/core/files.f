@@ -15,7 +15,9 @@ gsw_qm_queues.sv
 gsw_qm.sv
 gsw_fc_gate.sv
 gsw_egr_sched.sv
+gsw_egr_end.sv
 gsw_egr_fetch.sv
+gsw_egr_rec.sv
 gsw_egr_read.sv
 gsw_int_drain.sv
 gsw_egr_epoch.sv

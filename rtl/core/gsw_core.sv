@@ -149,6 +149,19 @@ module gsw_core
   end
 
   // --------------------------------------------------------------------------
+  // End records of short TLPs
+  // --------------------------------------------------------------------------
+  end_rec_t [NUM_PORTS-1:0] end_rec;
+
+  gsw_egr_end u_end (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .prog_i(prog),
+    .enq_i (enq),
+    .end_o (end_rec)
+  );
+
+  // --------------------------------------------------------------------------
   // Egress engines
   // --------------------------------------------------------------------------
   handoff_t [NUM_PORTS-1:0] handoff;
@@ -228,6 +241,7 @@ module gsw_core
       .fin_query_o    (fin_query[port]),
       .fin_state_i    (fin_state[port]),
       .prog_i         (prog),
+      .end_i          (end_rec),
       .hdr_rd_o       (hdr_rd_req[port]),
       .hdr_rd_gnt_i   (hdr_rd_gnt[port]),
       .hdr_rd_i       (hdr_rd_rsp[port]),
@@ -244,7 +258,9 @@ module gsw_core
       .egr_ready_i    (egr_ready_i[port]),
       .egr_done_i     (egr_done_i[port]),
       .flush_i        (flush_q[port]),
+      .flush_next_i   (flush_next[port]),
       .contained_i    (contained_q[port]),
+      .vc_ready_i     (fc_limit_i[port].vc_ready),
       .int_tx_i       (int_tx_i[port]),
       .int_tx_pop_o   (int_tx_pop_o[port]),
       .handoff_o      (handoff[port]),
