@@ -92,6 +92,8 @@ module tb_buf;
   bit    script_mode   = 1'b0;
   bit    engines_run   = 1'b1;
   bit    releases_run  = 1'b1;
+  bit    bank_reads    = 1'b0;
+  bit    rw_track      = 1'b0;
 
   // --------------------------------------------------------------------------
   // Shared state
@@ -147,6 +149,16 @@ module tb_buf;
   int        hold_pool   [NUM_PORTS][$];
   int        free_cur    [NUM_ENGINES];
   int        discard_cur [NUM_ENGINES];
+
+  // Held cells by bank, and the bank rotation of the engines
+  int bank_id    [NUM_BANKS][$];
+  int bank_item  [NUM_BANKS][$];
+  int bank_shift;
+
+  // Cycles with eight writes and eight reads on distinct banks
+  int rw_run;
+  int rw_best;
+  int rw_cycles;
 
   // Ownership of cells and entries
   int cell_owner [NUM_CELLS];
@@ -568,11 +580,11 @@ module tb_buf;
 
     // Body: link chase and data reads of one TLP at a time
     if (e < NUM_PORTS) begin
-      if (body_cur[e] == NO_TLP && body_q[e].size() > 0) begin
+      if (body_cur[e] == NO_TLP && body_q[e].size() > 0 && !bank_reads) begin
         body_cur[e] = body_q[e].pop_front();
       end
       id = body_cur[e];
-      if (id != NO_TLP) begin
+      if (id != NO_TLP && !bank_reads) begin
         if (tlps[id].fin_seen && aborted(id)) begin
           if (tlps[id].reads_pending == 0) begin
             tlps[id].body_done = 1'b1;
@@ -623,6 +635,17 @@ module tb_buf;
             break;
           end
         end
+      end
+
+      // Re-read a held cell in the bank given to this engine, so the eight
+      // engines read eight distinct banks
+      if (bank_reads && cell_cur[e] == NO_TLP) begin
+        int bank = (e + bank_shift) % NUM_BANKS;
+        int pick = $urandom_range(bank_id[bank].size() - 1);
+        cell_cur[e]   = bank_id[bank][pick];
+        cell_index[e] = bank_item[bank][pick];
+        tlps[cell_cur[e]].reads_pending++;
+        n_rereads++;
       end
 
       if (link_cur[e] != NO_TLP) begin
@@ -887,6 +910,10 @@ module tb_buf;
           cell_cur[e] = NO_TLP;
         end else begin
           n_cell_refused++;
+          if (bank_reads) begin
+            fail($sformatf("engine %0d: read of bank %0d refused while eight distinct banks are read",
+                           e, cell_rd[e].addr.bank));
+          end
         end
       end
       if (cell_pend[e].size() > 0 && cell_pend[e][0].due < cyc) begin
@@ -923,6 +950,30 @@ module tb_buf;
     end
   endfunction
 
+  function automatic void rw_tally();
+    logic [NUM_BANKS-1:0] banks = '0;
+    int                   writes = 0;
+    int                   reads = 0;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      writes += nxt_cell[s].valid;
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      if (nxt_cell_rd[e].valid && !banks[nxt_cell_rd[e].addr.bank]) begin
+        banks[nxt_cell_rd[e].addr.bank] = 1'b1;
+        reads++;
+      end
+    end
+    if (writes == NUM_PORTS && reads == NUM_PORTS) begin
+      rw_run++;
+      rw_cycles++;
+      if (rw_run > rw_best) begin
+        rw_best = rw_run;
+      end
+    end else begin
+      rw_run = 0;
+    end
+  endfunction
+
   // ==========================================================================
   // Cycle loop
   // ==========================================================================
@@ -953,6 +1004,9 @@ module tb_buf;
       claimed = '0;
       for (int e = 0; e < NUM_ENGINES; e++) begin
         engine_step(e, claimed);
+      end
+      if (rw_track) begin
+        rw_tally();
       end
 
       ing_cell    <= nxt_cell;
@@ -1332,6 +1386,89 @@ module tb_buf;
     wait_drained(20000);
   endtask
 
+  // Eight sources write a cell every cycle while the eight engines read eight
+  // distinct banks, banks 0 to 7 for 192 cycles and then a set that moves by
+  // one bank a cycle. The reads are of cells held from a first fill, so every
+  // write must find one of the other banks, and each of banks 8 to 15 is
+  // written every cycle across several hundred rows. No write may wait, no
+  // read may be refused, and a whole-buffer load afterwards shows that no row
+  // was lost.
+  task automatic test_rw_every_cycle();
+    int fill   = 4;
+    int stream = 16;
+    int fixed  = 192;
+    int start;
+
+    releases_run = 1'b0;
+    script_mode  = 1'b1;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      script_add(s, 0, int'(CLASS_P), MAX_PAYLOAD_DW, fill);
+      src_target[s] = fill;
+    end
+    wait_sent(20000);
+    start = cyc;
+    for (int id = 0; id < n_gen; id++) begin
+      while (!tlps[id].body_done) begin
+        @(posedge clk_i);
+        if (cyc - start > 20000) begin
+          fail($sformatf("TLP %0d of the fill not read within 20000 cycles", id));
+          dump_stuck();
+          finish_test();
+        end
+      end
+    end
+
+    // Held cells by bank
+    for (int id = 0; id < n_gen; id++) begin
+      for (int k = 0; k < tlps[id].cells; k++) begin
+        int bank = int'(tlps[id].addr[k][CELL_ADDR_W-1 -: BANK_W]);
+        bank_id[bank].push_back(id);
+        bank_item[bank].push_back(k);
+      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (bank_id[bank].size() == 0) begin
+        fail($sformatf("the fill left no cell in bank %0d to read", bank));
+        finish_test();
+      end
+    end
+
+    // Writes and reads every cycle
+    bank_shift = 0;
+    bank_reads = 1'b1;
+    rw_track   = 1'b1;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      script_add(s, 0, int'(CLASS_P), MAX_PAYLOAD_DW, stream);
+      src_target[s] = src_sent[s] + stream;
+    end
+    start = cyc;
+    while (!sources_idle()) begin
+      @(posedge clk_i);
+      if (cyc - start >= fixed) begin
+        bank_shift = cyc % NUM_BANKS;
+      end
+      if (cyc - start > 20000) begin
+        fail("sources did not finish the stream within 20000 cycles");
+        finish_test();
+      end
+    end
+    bank_reads = 1'b0;
+    rw_track   = 1'b0;
+    $display("[%0d] %0d cycles with eight writes and eight reads on distinct banks, longest run %0d",
+             cyc, rw_cycles, rw_best);
+    if (rw_best < 50) begin
+      fail($sformatf("only %0d cycles in a row had eight writes and eight reads, 50 needed", rw_best));
+    end
+
+    // Drain, then the whole buffer by credits
+    script_mode  = 1'b0;
+    releases_run = 1'b1;
+    wait_drained(40000);
+    void'(credit_mismatches(1'b1));
+    full_load(60000);
+    wait_drained(100000);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1546,6 +1683,7 @@ module tb_buf;
       "credit_pool_full": test_credit_pool_full();
       "hdr_hold":        test_hdr_hold();
       "pool_one_source": test_pool_one_source();
+      "rw_every_cycle":  test_rw_every_cycle();
 
       default: begin
         fail($sformatf("unknown test %s", test_name));
