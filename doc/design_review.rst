@@ -12,9 +12,14 @@ it and reported faults they could show. A second review of the plan added the
 cases S1 to S4, and a review of the pipelining of the core slice for 450 MHz
 added P1 and P2. A review of the ordering barrier judged against the posted
 enqueue count and of the prefetched issue pipeline added Q1 to Q10, and a
-review of the registered bank choice added B1 and B2. Each finding below gives
-the failing case, its severity, the fix now in the design and the test or run
-that covers it. Test names are those of
+review of the registered bank choice added B1 and B2. The changes planned to
+close 450 MHz and to build the memories from single-port macros were reviewed
+before design work, which added C1 to C5. The changed pipelines were then
+worked through against the specification alone (registered bank choice,
+two-cycle free-row search, successor register, credit check), which added T1
+to T3. Cases that showed no fault are not listed. Each finding below gives
+the failing case, its severity, the fix in the design or asked of it and the
+test or run that covers it. Test names are those of
 ``dv/tests/tests.list`` and of the unit testbenches, and their results are in
 the README and the known issues.
 
@@ -118,8 +123,8 @@ the README and the known issues.
 |      | resent TLP or issued twice with its credits  |           | issued before it, and a push in the cycle a  |                                    |
 |      | consumed twice.                              |           | walk starts is part of that walk.            |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| P2   | With the issue pipeline one queue issues     | medium    | The rate is stated for one queue: full link  | throughput; throughput_64b         |
-|      | once in seven cycles, so a single source of  |           | rate for TLPs of four beats or more, one TLP |                                    |
+| P2   | With the issue pipeline one queue issues     | medium    | The rate is stated for one queue: full link  | throughput; throughput_64b;        |
+|      | once in seven cycles, so a single source of  |           | rate for TLPs of four beats or more, one TLP | stream_1dw                         |
 |      | 64-byte writes per egress (three beats)      |           | a cycle per egress from different queues.    |                                    |
 |      | fills only 78% of the link, and two-beat     |           | The 97% target uses 256-byte writes.         |                                    |
 |      | TLPs 52%.                                    |           |                                              |                                    |
@@ -156,8 +161,8 @@ the README and the known issues.
 |      | its barrier and credits could be another     |           |                                              |                                    |
 |      | TLP's.                                       |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| Q7   | A backlog of 64-byte writes in one partition | low       | The text states the drain rate, the round-   | known issue issue-fetch-rate       |
-|      | to seven ports needs 1.4 link store reads a  |           | robin read port and the nine-cycle bound on  |                                    |
+| Q7   | A backlog of 64-byte writes in one partition | low       | The text states the drain rate, the round-   | fanout_64b; known issue            |
+|      | to seven ports needs 1.4 link store reads a  |           | robin read port and the nine-cycle bound on  | issue-fetch-rate                   |
 |      | cycle, so each link is about 79% busy until  |           | answers. No target covers the case.          |                                    |
 |      | it drains, against the stated partition read |           |                                              |                                    |
 |      | rate.                                        |           |                                              |                                    |
@@ -191,3 +196,79 @@ the README and the known issues.
 |      | packet ends, up to 31 cycles, and its        |           |                                              |                                    |
 |      | four-cell FIFO overflows.                    |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| C1   | A credit-availability register defined as    | high      | The register holds the Credit Limit minus    | credit_example;                    |
+|      | what is left after every TLP in the check    |           | Credits Consumed minus the TLP in the issue  | credit_example_sources;            |
+|      | and issue stages counted the TLP being       |           | stage. It is updated by limit raises,        | qm_underrun_rewind; the assertion  |
+|      | checked against itself, so with 0x66 NP      |           | entries to the issue stage and give-backs,   | is not yet built                   |
+|      | header credits the 102nd request waited for  |           | and an assertion compares it with the value  |                                    |
+|      | an UpdateFC. Charged again at consume, every |           | recomputed from the counters every cycle.    |                                    |
+|      | TLP counted twice, and the give-backs of an  |           |                                              |                                    |
+|      | underrun walk leaked.                        |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| C2   | With the free-row search split over two      | high      | Enough prefetched rows or searches in flight | rw_every_cycle (buffer unit);      |
+|      | cycles, two prefetched rows let a bank       |           | that a bank with a free row always shows     | free-map proof of make formal      |
+|      | written every cycle show a row in only two   |           | one, which an assertion checks.              |                                    |
+|      | cycles of three. Eight reads on banks 0 to 7 |           |                                              |                                    |
+|      | and eight writes a cycle then refused about  |           |                                              |                                    |
+|      | 2.7 writes a cycle and overflowed the        |           |                                              |                                    |
+|      | four-cell FIFOs.                             |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| C3   | The zero-load latency was 45 of 48 cycles,   | high      | A latency ledger across the timing and       | latency (4, 64, 256 and 512 bytes) |
+|      | and a registered bank choice, reads through  |           | memory changes allows three cycles at most,  |                                    |
+|      | the registered match, a second check cycle   |           | measured after each change lands.            |                                    |
+|      | and a pipelined accounting or                |           |                                              |                                    |
+|      | live-value-table stage would add four.       |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| C4   | The header entry of a 512-byte cut-through   | high      | An end record per source, keyed by header    | not yet covered (known issue       |
+|      | TLP is read before its ingress is nullified  |           | entry, is consulted whenever the source's    | egress-short-list)                 |
+|      | at cell 12, so a written count stored with   |           | progress no longer names the TLP, and an     |                                    |
+|      | the entry never reaches the engine, and the  |           | assertion checks that no cell past the count |                                    |
+|      | stop again races the end status.             |           | is read.                                     |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| C5   | An in-order read engine holding an unstarted | high      | On leaving the ready state the engine        | not yet covered (known issue       |
+|      | VC1 record ahead of two VC0 writes stalls    |           | removes that VC's unstarted records as an    | vc-leave-issue)                    |
+|      | both when VC1 is disabled, and the held      |           | underrun walk does and nullifies a started   |                                    |
+|      | record's credits are charged again after VC1 |           | one. Only queued entries are held or         |                                    |
+|      | initialises.                                 |           | flushed.                                     |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| T1   | With the free-row search in two cycles, the  | medium    | The first stage skips the group it chose in  | rw_every_cycle (buffer unit, banks |
+|      | group summary used in cycle t was registered |           | the cycle before unless the summary showed   | 8 to 15 written every cycle for    |
+|      | in t - 1 and does not show the row found by  |           | two or more free rows there (a second        | 192 cycles)                        |
+|      | the second stage in t - 1. When that row was |           | summary bit per group), or the second stage  |                                    |
+|      | the last free one of its group, the first    |           | returns up to two rows a cycle. A found row  |                                    |
+|      | stage picks the group again and the search   |           | stays masked until its take reaches the map. |                                    |
+|      | of t + 1 finds nothing. A bank written every |           |                                              |                                    |
+|      | cycle (reads on banks 0 to 7, writes on 8 to |           |                                              |                                    |
+|      | 15) so loses one prefetched row for each     |           |                                              |                                    |
+|      | group it empties, shows none after a few     |           |                                              |                                    |
+|      | groups while it still has free rows, and     |           |                                              |                                    |
+|      | each refused write stays in the FIFO of a    |           |                                              |                                    |
+|      | port that writes every cycle.                |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| T2   | The register changes only on limit raises,   | high      | The register is loaded at FC init from the   | relink_queued;                     |
+|      | entries to the issue stage and give-backs,   |           | initial limit with nothing consumed. A TLP   | link_disable_traffic; no test      |
+|      | but FC init loads a new limit and clears     |           | is subtracted on entry to the issue stage    | brings a link back with a smaller  |
+|      | Credits Consumed. Port 3 has 24 posted       |           | only when its check consumes, that is with   | advertisement                      |
+|      | header credits left (limit 64, 40 consumed)  |           | the flush register clear at the check and    |                                    |
+|      | when its link goes down and the drive        |           | the VC ready. The assertion against the      |                                    |
+|      | returns advertising 16, so the register      |           | recomputed value covers both.                |                                    |
+|      | still shows 24 and 24 writes are sent        |           |                                              |                                    |
+|      | against 16 credits, a receiver overflow at   |           |                                              |                                    |
+|      | the drive. If the partner held every credit  |           |                                              |                                    |
+|      | of the old link, the register stays zero and |           |                                              |                                    |
+|      | the port never sends. A TLP checked with the |           |                                              |                                    |
+|      | flush register set enters the issue stage    |           |                                              |                                    |
+|      | without consuming, and subtracting it leaves |           |                                              |                                    |
+|      | the register short.                          |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| T3   | With a second check cycle the register still | high      | The register subtracts a TLP when it leaves  | credit_example_sources             |
+|      | subtracts only the TLP in the issue stage.   |           | the first check cycle, and a TLP dropped in  |                                    |
+|      | In the worked example the register shows 1   |           | the second (freeze, flush change, VC not     |                                    |
+|      | after 101 requests. Request 102 from port 3  |           | ready) gives its credits back in that cycle. |                                    |
+|      | passes the first check cycle in n and is in  |           | With one check cycle this is the rule of C1. |                                    |
+|      | the second in n + 1, where request 103 from  |           |                                              |                                    |
+|      | port 5 passes the first on the same value,   |           |                                              |                                    |
+|      | so both are sent and the 103rd exceeds the   |           |                                              |                                    |
+|      | limit.                                       |           |                                              |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+
