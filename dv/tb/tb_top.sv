@@ -435,6 +435,7 @@ module tb_top;
   `include "gsw_tests_reset.svh"
   `include "gsw_tests_order.svh"
   `include "gsw_tests_review.svh"
+  `include "gsw_tests_close.svh"
 
   initial begin
     bit found;
@@ -458,6 +459,7 @@ module tb_top;
       if (!found) gsw_run_err_test(test_name, found);
       if (!found) gsw_run_order_test(test_name, found);
       if (!found) gsw_run_review_test(test_name, found);
+      if (!found) gsw_run_close_test(test_name, found);
       if (!found) gsw_run_cover_test(test_name, found);
       if (!found) gsw_run_replay_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
