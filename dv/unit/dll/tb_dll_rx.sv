@@ -1146,16 +1146,20 @@ module tb_dll_rx;
     ack_ready_pct = 100;
     wait_cycles(40);
 
-    // The Nak goes first and alone, and the last request names 6. It may
-    // still name 4, or take the newer number once 5 and 6 have passed.
+    // The Nak is taken first and alone. It is sent after 5 and 6 have
+    // passed, so it names 6, and so does any Ack behind it.
     naks = 0;
     foreach (acknak_log[i]) naks += acknak_log[i][12];
-    if (acknak_log.size() == 0 || !acknak_log[0][12] || naks != 1 ||
-        acknak_log[$][11:0] != seq_of(6)) begin
-      fail($sformatf("Acks and Naks taken %p, expected one Nak first and 6 named last",
+    if (acknak_log.size() == 0 || acknak_log[0] != {1'b1, seq_of(6)} || naks != 1) begin
+      fail($sformatf("Acks and Naks taken %p, expected Nak 6 first and no other Nak",
                      acknak_log));
     end
-    if (acknak_log.size() != 0 && acknak_log[0] == {1'b1, seq_of(6)}) bad_abs.delete();
+    foreach (acknak_log[i]) begin
+      if (acknak_log[i][11:0] != seq_of(6)) begin
+        fail($sformatf("Ack or Nak %0d names %0d, expected 6", i, acknak_log[i][11:0]));
+      end
+    end
+    bad_abs.delete();
     send_abs(7, 1'b0);
     expect_ack(7, 300);
   endtask
