@@ -2417,6 +2417,13 @@ package gsw_model_pkg;
         return;
       end
       if (rx_parser[port].seq != rx_next[port]) begin
+        if (12'(rx_next[port] - rx_parser[port].seq) > 12'd2048) begin
+          if (verbose) begin
+            $display("[MODEL] @%0d port %0d seq %0d later than %0d", cycle, port,
+                     rx_parser[port].seq, rx_next[port]);
+          end
+          log_link_error(port, 1'b0, COR_BAD_TLP);
+        end
         return;
       end
       rx_next[port]++;

@@ -448,9 +448,9 @@ endtask
 // Receive framing violations
 // ============================================================================
 // A DLLP slot marked on the lanes of a TLP from port 2, and a TLP from port 4
-// that starts inside an open one. Each sets Receiver Error at its bridge. The
-// TLP from port 2 is delivered intact, and the nested one once the partner
-// sends it again.
+// that starts inside an open one, with a second TLP right behind it. Each sets
+// Receiver Error at its bridge and the second is a Bad TLP. The TLP from port 2
+// is delivered intact, and those from port 4 once the partner sends them again.
 task automatic check_receiver_error(input int bridge);
   logic [31:0] value;
   axi_read(cfg_window(bridge, CFG_AER_COR_STS), value);
@@ -459,6 +459,9 @@ task automatic check_receiver_error(input int bridge);
 endtask
 
 task automatic test_rx_framing();
+  logic [31:0]     value;
+  longint unsigned naks_before;
+
   bring_up();
   auto_complete_all(1'b1);
   keep_received(1'b0);
@@ -468,17 +471,23 @@ task automatic test_rx_framing();
   settle_errors();
   check_receiver_error(2);
 
-  // One TLP only, which the partner sends again on its replay timer. A TLP
-  // behind it would meet a sequence gap, whose reporting is left open.
+  // The TLP started inside the nested one is ignored, so the one right behind
+  // it is later than NEXT_RCV_SEQ and is a Bad TLP. The partner sends both
+  // again after the Nak.
+  naks_before       = partners[4].naks_rcvd;
   phys[4].rx_nested = 1;
   wait_cycles(20);
   partners[4].send(make_write(4, 0, 32));
+  partners[4].send(make_write(4, 0, 16));
   settle_errors();
   check_receiver_error(4);
+  axi_read(cfg_window(4, CFG_AER_COR_STS), value);
+  if (!value[6]) tb_error($sformatf("bridge 4: Bad TLP not set (%08h)", value));
   if (phys[2].injected_rx_clash != 1 || phys[4].injected_rx_nested != 1) begin
     tb_error($sformatf("%0d slot clashes and %0d nested starts injected, expected one each",
                        phys[2].injected_rx_clash, phys[4].injected_rx_nested));
   end
+  if (partners[4].naks_rcvd == naks_before) tb_error("port 4: no Nak for the sequence gap");
   model_close();
 endtask
 
