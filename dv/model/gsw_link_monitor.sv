@@ -12,7 +12,8 @@ module gsw_link_monitor
   input logic      [NUM_PORTS-1:0]  link_up_i,
   input phy_beat_t [NUM_PORTS-1:0]  phy_tx_o,
   input logic      [NUM_PORTS-1:0]  phy_tx_ready_i,
-  input logic      [NUM_PORTS-1:0]  link_disable_o
+  input logic      [NUM_PORTS-1:0]  link_disable_o,
+  input dl_state_e [NUM_PORTS-1:0]  dl_state_i
 );
 
   gsw_env env;
@@ -31,6 +32,7 @@ module gsw_link_monitor
       env.cycle++;
       for (int port = 0; port < NUM_PORTS; port++) begin
         env.note_link_disable(port, link_disable_o[port]);
+        env.switch_state(port, dl_state_i[port]);
         env.rx_beat(port, phy_rx_i[port], link_up_i[port]);
         env.tx_beat(port, phy_tx_o[port], phy_tx_ready_i[port], link_up_i[port]);
         if (link_disable_o[port]) begin

@@ -9,5 +9,13 @@ bind gsw_top gsw_link_monitor u_link_monitor (
   .link_up_i     (link_up_i),
   .phy_tx_o      (phy_tx_o),
   .phy_tx_ready_i(phy_tx_ready_i),
-  .link_disable_o(link_disable_o)
+  .link_disable_o(link_disable_o),
+  .dl_state_i    ({g_port[7].u_port.dl_state,
+                   g_port[6].u_port.dl_state,
+                   g_port[5].u_port.dl_state,
+                   g_port[4].u_port.dl_state,
+                   g_port[3].u_port.dl_state,
+                   g_port[2].u_port.dl_state,
+                   g_port[1].u_port.dl_state,
+                   g_port[0].u_port.dl_state})
 );

@@ -101,6 +101,7 @@ package gsw_model_pkg;
     bit         egress_drop;
     bit         cut;
     longint     routed_cycle;
+    longint     first_cycle;
     gsw_ref_tlp alternative;
 
     // Link-down at which the TLP may have been in the transmit path of its port, and
@@ -123,6 +124,7 @@ package gsw_model_pkg;
       egress_drop    = 1'b0;
       cut            = 1'b0;
       routed_cycle   = 0;
+      first_cycle    = 0;
       alternative    = null;
       path_group     = -1;
       path_open      = 1'b0;
@@ -1903,11 +1905,18 @@ package gsw_model_pkg;
     // Port states when the TLP now being received started; a TLP may be routed by them
     bit            active_at_start[NUM_PORTS][NUM_PORTS];
 
-    // TLPs routed to a port that was not in DL_Active. One routed this long before the
-    // port entered DL_Active again must have been dropped; a later one may have been
-    // sent, because the routing instant inside the switch is not seen.
-    localparam int ACTIVATE_SETTLE = 100;
+    // TLPs routed to a port that was not in DL_Active, judged when the switch's own
+    // port enters DL_Active. The routing instant is not seen, so it is placed between
+    // the first beat at the ports and ROUTE_BOUND cycles after the last, the
+    // zero-load latency of the requirements.
+    localparam int ROUTE_BOUND = 48;
     gsw_ref_tlp    inactive_routed[NUM_PORTS][$];
+    longint        rx_first_cycle[NUM_PORTS];
+
+    // DL state of each port inside the switch, from the testbench probe
+    dl_state_e     switch_dl[NUM_PORTS];
+    longint        switch_left_cycle[NUM_PORTS];
+    longint        switch_active_cycle[NUM_PORTS];
 
     // Replays seen on the transmit stream. A replay that starts within NAK_REPLAY_WINDOW
     // cycles of an accepted Nak is taken as that Nak's replay, and any other as a replay
@@ -1973,6 +1982,9 @@ package gsw_model_pkg;
         contained_cycle[port]  = 0;
         timer_replays[port]    = 0;
         nak_replays[port]      = 0;
+        switch_dl[port]           = DL_INACTIVE;
+        switch_left_cycle[port]   = 0;
+        switch_active_cycle[port] = -1;
       end
       clear_figures();
     endfunction
@@ -2263,6 +2275,7 @@ package gsw_model_pkg;
             expected.optional     = 1'b1;
             expected.egress_drop  = 1'b1;
             expected.routed_cycle = cycle;
+            expected.first_cycle  = rx_first_cycle[src];
             expected.note         = "egress not active";
             owe(route.dest, expected);
             inactive_routed[route.dest].push_back(expected);
@@ -2358,6 +2371,7 @@ package gsw_model_pkg;
       bit         framing;
       model.now = cycle;
       sb.now    = cycle;
+
       if (!link_up) begin
         if (link_was_up[port]) begin
           if (verbose) $display("[MODEL] @%0d port %0d LinkUp fell", cycle, port);
@@ -2378,6 +2392,7 @@ package gsw_model_pkg;
         return;
       end
       if (beat.tlp_start) begin
+        rx_first_cycle[port]     = cycle;
         partner_sent_init2[port] = 1'b1;
         note_link_state(port);
         for (int dest = 0; dest < NUM_PORTS; dest++) begin
@@ -2495,19 +2510,34 @@ package gsw_model_pkg;
     function void note_link_state(int port);
       if (switch_sent_init2[port] && partner_sent_init2[port] && !model.contained[port] &&
           !disable_since_up[port]) begin
-        if (!model.port_active[port]) begin
-          for (int index = 0; index < inactive_routed[port].size(); index++) begin
-            if (cycle - inactive_routed[port][index].routed_cycle > ACTIVATE_SETTLE) begin
-              inactive_routed[port][index].forbidden = 1'b1;
-            end
-          end
-          inactive_routed[port].delete();
-        end
         if (!model.port_active[port]) irq.dl_changed(port, 1'b1);
         if (verbose && !model.port_active[port]) $display("[MODEL] @%0d port %0d active", cycle, port);
         dl_active[port] = 1'b1;
         model.port_active[port] = 1'b1;
       end
+    endfunction
+
+    // The switch's own port state, sampled with the streams. A TLP routed after the
+    // port had been out of DL_Active for two cycles, and before it entered DL_Active,
+    // must have been flushed.
+    function void switch_state(int port, dl_state_e state);
+      if (state == DL_ACTIVE && switch_dl[port] != DL_ACTIVE) begin
+        switch_active_cycle[port] = cycle;
+        foreach (inactive_routed[port][index]) begin
+          gsw_ref_tlp routed;
+          routed = inactive_routed[port][index];
+          if (routed.first_cycle >= switch_left_cycle[port] + 2 &&
+              routed.routed_cycle + ROUTE_BOUND <= cycle - 2) begin
+            routed.forbidden = 1'b1;
+          end
+        end
+        inactive_routed[port].delete();
+        if (verbose) $display("[MODEL] @%0d port %0d in DL_Active inside the switch", cycle, port);
+      end else if (state != DL_ACTIVE && switch_dl[port] == DL_ACTIVE) begin
+        switch_left_cycle[port] = cycle;
+        inactive_routed[port].delete();
+      end
+      switch_dl[port] = state;
     endfunction
 
     function bit credits_cover(int port, int vc, int cls, int data_needed);
@@ -2596,6 +2626,9 @@ package gsw_model_pkg;
       if (tx_parser[port].started && verbose) begin
         $display("[MODEL] @%0d port %0d sends seq %0d hdr %08h %08h %08h", cycle, port,
                  tx_parser[port].seq, beat.data[1], beat.data[2], beat.data[3]);
+      end
+      if (beat.tlp_start && switch_dl[port] != DL_ACTIVE) begin
+        error($sformatf("port %0d: TLP start sent in %s", port, switch_dl[port].name()));
       end
       if (tx_parser[port].started) begin
         tx_start_cycle[port] = cycle;

@@ -203,8 +203,9 @@ endtask
 // ============================================================================
 // Port 0 streams writes, reads and completions to one downstream port while
 // its link falls and returns. A TLP routed near the cycle the port enters
-// DL_Active may be sent or flushed. Those sent keep their order, every flushed
-// one is counted, and every read is answered once.
+// DL_Active may be sent or flushed, and the model judges each against the
+// switch's own DL_Active cycle. Those sent keep their order, every flushed one
+// is counted, and every read is answered once.
 task automatic linkup_round(input int target, output int order_errors);
   int        index_of[string];
   bit [7:0]  read_tags[$];
@@ -221,10 +222,11 @@ task automatic linkup_round(input int target, output int order_errors);
   int        answered;
   int        urs;
   int        sent_at[3];
-  bit        slow;
   int        up_at;
   int        active_at;
+  longint    round_start;
 
+  round_start  = model_env.cycle;
   mark_target  = model_env.egress_log[target].size();
   mark_host    = model_env.egress_log[0].size();
   down_at      = 100 + $urandom_range(300);
@@ -241,17 +243,15 @@ task automatic linkup_round(input int target, output int order_errors);
   // Stream until the port has been active again for a while
   while (phase < 4 && waited < 20000) begin
     // Writes carry tag 0, so that every read of the round has a tag of its own.
-    // The stream thins out while the port is down, because the port stays in
-    // DL_Inactive as long as the buffer slice holds anything for it. It runs at
-    // full rate again once the switch has sent an InitFC1, so that TLPs meet
-    // the entry to DL_Active.
-    slow = phase == 2 && partners[target].got_init[0] == '0;
-    if (partners[0].tx_q.size() < 2 && read_tags.size() < REVIEW_READ_LIMIT &&
-        (!slow || (partners[0].tx_q.size() == 0 && $urandom_range(15) == 0))) begin
+    // Writes take the place of reads and completions past their limits, so the
+    // stream runs on until the port has been active for a while and every tag
+    // stays unique.
+    if (partners[0].tx_q.size() < 2) begin
       int     pick;
       gsw_tlp tlp;
       pick = $urandom_range(99);
-      if (pick < 50) begin
+      if (pick < 50 || (pick < 85 && read_tags.size() >= REVIEW_READ_LIMIT) ||
+          (pick >= 85 && cpl_tag == 8'hFF)) begin
         int length;
         length       = 1 + $urandom_range(31);
         tlp          = tlp_mem_write(target_address(target, length), pattern(length, payload_seed),
@@ -342,8 +342,8 @@ task automatic linkup_round(input int target, output int order_errors);
   end
   $display("NOTE  port %0d: %0d TLPs streamed (%0d before the link-down, %0d until it was active, %0d after), %0d reads, %0d answered (%0d with UR)",
            target, sent, sent_at[0], sent_at[1], sent_at[2], read_tags.size(), answered, urs);
-  $display("NOTE  port %0d: link down at cycle %0d of the round, LinkUp back at %0d, active at %0d",
-           target, down_at, up_at, active_at);
+  $display("NOTE  port %0d: link down at cycle %0d of the round, LinkUp back at %0d, active at %0d, in DL_Active inside the switch at cycle %0d",
+           target, down_at, up_at, active_at, model_env.switch_active_cycle[target] - round_start);
 endtask
 
 task automatic test_linkup_traffic();
