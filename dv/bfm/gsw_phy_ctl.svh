@@ -45,6 +45,18 @@ class gsw_phy_ctl;
   longint unsigned tx_lcrc_pick[$];
 
   // --------------------------------------------------------------------------
+  // Ready held across a link-down
+  // --------------------------------------------------------------------------
+  // Once armed, the first TLP start that the model does not take holds ready
+  // low. LinkUp then falls for hold_down_cycles, and ready stays low until
+  // hold_after_up cycles after LinkUp rises again. That start must never be
+  // taken on the new link, which is watched for hold_watch cycles.
+  bit          hold_ready_arm;
+  int unsigned hold_down_cycles = 40;
+  int unsigned hold_after_up    = 8;
+  int unsigned hold_watch       = 2000;
+
+  // --------------------------------------------------------------------------
   // Transmit checks
   // --------------------------------------------------------------------------
   bit check_tx_stable = 1'b1;
@@ -67,6 +79,8 @@ class gsw_phy_ctl;
   longint unsigned injected_tx_lcrc;
   longint unsigned injected_tx_dllp;
   longint unsigned link_drops;
+  longint unsigned ready_holds;
+  longint unsigned old_starts_taken;
   longint unsigned retrain_requests;
   bit              link_up;
 
@@ -98,6 +112,9 @@ class gsw_phy_ctl;
     end
     return 1'b0;
   endfunction
+
+  // True while a held start is pending or watched
+  bit hold_busy;
 
   // Beat slots at line rate, or on every cycle when full is set
   function void set_rate(bit full);

@@ -45,6 +45,18 @@ module gsw_phy_model
   bit          reset_seen;
   phy_beat_t   tx_stalled_beat;
 
+  // Ready held across a link-down
+  typedef enum int {
+    HOLD_IDLE,
+    HOLD_DOWN,
+    HOLD_UP,
+    HOLD_WATCH
+  } hold_phase_e;
+
+  hold_phase_e hold_phase;
+  int unsigned hold_timer;
+  phy_beat_t   held_beat;
+
   // --------------------------------------------------------------------------
   // Fault injection helpers
   // --------------------------------------------------------------------------
@@ -104,6 +116,7 @@ module gsw_phy_model
       tx_in_tlp         = 1'b0;
       tx_stalled_q      = 1'b0;
       retrain_q         = 1'b0;
+      hold_phase        = HOLD_IDLE;
       link_up_o         <= 1'b0;
       partner_link_up_o <= 1'b0;
       phy_rx_o          <= '0;
@@ -112,7 +125,10 @@ module gsw_phy_model
       forward_q         <= 1'b0;
       partner_beat_o    <= '0;
       partner_inject_o  <= '0;
-      if (ctl != null) ctl.link_up = 1'b0;
+      if (ctl != null) begin
+        ctl.link_up   = 1'b0;
+        ctl.hold_busy = 1'b0;
+      end
       reset_seen = 1'b1;
     end else if (ctl != null && reset_seen) begin
 
@@ -194,7 +210,9 @@ module gsw_phy_model
       if (tx_in_tlp && phy_tx_i.valid !== 1'b1) begin
         tb_error($sformatf("port %0d: transmit TLP not valid before its end", PORT));
       end
-      if (ctl.check_tx_stable && tx_stalled_q && phy_tx_i !== tx_stalled_beat) begin
+      // A beat offered while the switch saw LinkUp low may be withdrawn
+      if (ctl.check_tx_stable && tx_stalled_q && link_up_o === 1'b1 &&
+          phy_tx_i !== tx_stalled_beat) begin
         tb_error($sformatf("port %0d: transmit beat changed while not ready", PORT));
       end
 
@@ -214,6 +232,13 @@ module gsw_phy_model
         if ($isunknown({beat.tlp_start, beat.tlp_end, beat.end_lane, beat.nullify,
                         beat.dllp_valid})) begin
           tb_error($sformatf("port %0d: transmit beat has unknown framing", PORT));
+        end
+        // The sequence DW and the first header DWs name the held TLP
+        if (beat.tlp_start && hold_phase == HOLD_WATCH && up &&
+            beat.data[3:0] === held_beat.data[3:0]) begin
+          ctl.old_starts_taken++;
+          tb_error($sformatf("port %0d: TLP start offered before LinkUp fell taken after it rose",
+                             PORT));
         end
         if (beat.tlp_start) begin
           tx_corrupt = ctl.picked(1'b1, ctl.tx_tlps) ||
@@ -245,10 +270,47 @@ module gsw_phy_model
       partner_beat_o   <= beat;
       partner_inject_o <= flags;
 
+      // Ready held across a link-down
+      case (hold_phase)
+        HOLD_IDLE: begin
+          if (ctl.hold_ready_arm && up && !phy_tx_ready_o && phy_tx_i.valid === 1'b1 &&
+              phy_tx_i.tlp_start === 1'b1) begin
+            ctl.hold_ready_arm = 1'b0;
+            ctl.hold_busy      = 1'b1;
+            ctl.ready_holds++;
+            ctl.link_down(ctl.hold_down_cycles);
+            held_beat  = phy_tx_i;
+            hold_phase = HOLD_DOWN;
+          end
+        end
+        HOLD_DOWN: begin
+          if (up) begin
+            hold_timer = ctl.hold_after_up;
+            hold_phase = HOLD_UP;
+          end
+        end
+        HOLD_UP: begin
+          if (hold_timer != 0) begin
+            hold_timer--;
+          end else begin
+            hold_timer = ctl.hold_watch;
+            hold_phase = HOLD_WATCH;
+          end
+        end
+        default: begin
+          if (hold_timer != 0 && up) begin
+            hold_timer--;
+          end else begin
+            ctl.hold_busy = 1'b0;
+            hold_phase    = HOLD_IDLE;
+          end
+        end
+      endcase
+
       tx_accum += ctl.rate_num;
       fire = (tx_accum >= ctl.rate_den);
       if (fire) tx_accum -= ctl.rate_den;
-      phy_tx_ready_o <= fire;
+      phy_tx_ready_o <= fire && hold_phase != HOLD_DOWN && hold_phase != HOLD_UP;
     end
   end
 
