@@ -56,6 +56,7 @@ class gsw_partner;
   bit       drop_acks;
   bit       mute_acks;
   bit       hold_tx;
+  bit       keep_nullified;
   int       tlp_beat_gap;
   bit       auto_complete;
   bit [15:0] completer_id;
@@ -126,6 +127,7 @@ class gsw_partner;
 
   // Received TLPs and completer memory
   gsw_tlp          rx_q[$];
+  dw_q_t           nullified_frames[$];
   bit [31:0]       memory[bit [63:0]];
 
   // ==========================================================================
@@ -339,6 +341,29 @@ class gsw_partner;
     end
   endfunction
 
+  // VC1 leaves when software clears its enable, and starts from FC_INIT1 when
+  // it is enabled again. Credits held for it are forgotten.
+  function void leave_vc(int vc);
+    gsw_credit_release kept[$];
+    phase[vc]      = FC_IDLE;
+    got_init[vc]   = '0;
+    seen_init2[vc] = 1'b0;
+    trio_sent[vc]  = 1'b0;
+    for (int cls = 0; cls < 3; cls++) begin
+      cc_hdr[vc][cls]         = 0;
+      cc_data[vc][cls]        = 0;
+      cl_hdr[vc][cls]         = 0;
+      cl_data[vc][cls]        = 0;
+      held_hdr[vc][cls]       = 0;
+      held_data[vc][cls]      = 0;
+      update_pending[vc][cls] = 1'b0;
+    end
+    foreach (release_q[index]) begin
+      if (release_q[index].vc != vc) kept.push_back(release_q[index]);
+    end
+    release_q = kept;
+  endfunction
+
   function void finish_vc(int vc);
     if (trace) tb_note($sformatf("port %0d VC%0d FC init done", port, vc));
     phase[vc] = FC_DONE;
@@ -458,6 +483,7 @@ class gsw_partner;
 
     if (nullify && rx_frame[count-1] == crc) begin
       rx_nullified++;
+      if (keep_nullified) nullified_frames.push_back(rx_frame);
       return;
     end
     if (nullify || rx_frame[count-1] != ~crc) begin
@@ -737,9 +763,17 @@ class gsw_partner;
     crc = lcrc_register(body, body.size());
 
     // A nullified copy takes no sequence number, credit or replay slot, and
-    // the same TLP goes again as the next frame.
+    // the same TLP goes again as the next frame. A truncated copy ends after
+    // the sequence DW and tx_truncate_dws TLP DWs. Its tag is inverted, so its
+    // copies at the egress are told from those of the TLP sent whole.
     if (tlp.tx_nullify) begin
       tlp.tx_nullify = 1'b0;
+      if (tlp.tx_truncate_dws > 1 && tlp.tx_truncate_dws < body.size() - 1) begin
+        body          = body[0:tlp.tx_truncate_dws];
+        body[2][15:8] = ~body[2][15:8];
+        crc           = lcrc_register(body, body.size());
+      end
+      tlp.tx_truncate_dws = 0;
       body.push_back(crc);
       tx_frame         = body;
       tx_pos           = 0;
@@ -770,6 +804,12 @@ class gsw_partner;
     tx_frame_nullify = 1'b0;
     if (tlp.tx_bad_lcrc) begin
       tlp.tx_bad_lcrc = 1'b0;
+      if (tlp.tx_truncate_dws > 1 && tlp.tx_truncate_dws < body.size() - 2) begin
+        tx_frame          = body[0:tlp.tx_truncate_dws];
+        tx_frame[2][15:8] = ~tx_frame[2][15:8];
+        tx_frame.push_back(~lcrc_register(tx_frame, tx_frame.size()));
+      end
+      tlp.tx_truncate_dws = 0;
       tx_frame[tx_frame.size()-1] ^= 32'h0000_0001;
     end
     tx_tlps++;

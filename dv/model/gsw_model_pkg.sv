@@ -1890,6 +1890,7 @@ package gsw_model_pkg;
     bit            switch_sent_init2[NUM_PORTS];
     bit            link_disable_seen[NUM_PORTS];
     bit            partner_sent_init2[NUM_PORTS];
+    bit            vc1_enabled[NUM_PORTS];
 
     // Containment: requests routed to a contained port stay ambiguous for a while,
     // because the switch triggers a few cycles after the model
@@ -2371,6 +2372,16 @@ package gsw_model_pkg;
       bit         framing;
       model.now = cycle;
       sb.now    = cycle;
+
+      // VC1 enabled again initializes its flow control afresh
+      if (model.bridges[port].vc1_enable() && !vc1_enabled[port]) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          fc_init[port][1][cls]       = 1'b0;
+          hdr_consumed[port][1][cls]  = '0;
+          data_consumed[port][1][cls] = '0;
+        end
+      end
+      vc1_enabled[port] = model.bridges[port].vc1_enable();
 
       if (!link_up) begin
         if (link_was_up[port]) begin

@@ -201,6 +201,7 @@ package gsw_tb_pkg;
     bit          tx_nullify;
     bit          tx_bad_lcrc;
     bit          tx_ignore_credits;
+    int          tx_truncate_dws;
 
     static int   next_id;
 

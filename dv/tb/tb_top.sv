@@ -435,6 +435,7 @@ module tb_top;
   `include "gsw_tests_reset.svh"
   `include "gsw_tests_order.svh"
   `include "gsw_tests_review.svh"
+  `include "gsw_tests_weak.svh"
 
   initial begin
     bit found;
@@ -460,6 +461,7 @@ module tb_top;
       if (!found) gsw_run_review_test(test_name, found);
       if (!found) gsw_run_cover_test(test_name, found);
       if (!found) gsw_run_replay_test(test_name, found);
+      if (!found) gsw_run_weak_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();
