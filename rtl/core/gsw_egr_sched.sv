@@ -204,6 +204,7 @@ module gsw_egr_sched
   // --------------------------------------------------------------------------
   queue_mask_t req;
   logic        room;
+  logic        hold;
   logic        pick_valid;
   vc_id_t      pick_vc;
   port_id_t    pick_src;
@@ -226,8 +227,12 @@ module gsw_egr_sched
   assign room = (rec_count_i + (INFLIGHT_W + 1)'(pick_q.valid) + (INFLIGHT_W + 1)'(chk_q.valid)
                  + (INFLIGHT_W + 1)'(issue_q.valid)) < (INFLIGHT_W + 1)'(MAX_INFLIGHT);
 
+  // A held pick advances no arbiter. The hold is applied to the pick rather
+  // than to the requests, because its terms are late inputs.
+  assign hold = freeze_i || !room || (elig_flush_q != flush_i);
+
   always_comb begin
-    req = (freeze_i || !room || (elig_flush_q != flush_i)) ? '0 : elig_q;
+    req = elig_q;
     if (pick_q.valid) begin
       req[pick_q.src][pick_q.vc][pick_q.cls] = 1'b0;
     end
@@ -283,7 +288,7 @@ module gsw_egr_sched
   );
 
   always_comb begin
-    pick_valid = |src_valid;
+    pick_valid = (|src_valid) && !hold;
     if (arb_cfg_i.vc_wrr) begin
       pick_vc = vc_wrr_idx;
     end else begin
