@@ -15,15 +15,16 @@ module gsw_fc_gate_props
   input vc_id_t                                              check_vc_i,
   input tlp_class_e                                          check_cls_i,
   input tlp_credit_t                                         check_data_i,
-  input logic                                                fwd_i,
-  input tlp_credit_t                                         fwd_data_i,
   input logic                                                check_ok_o,
+  input logic                                                advance_i,
   input logic                                                consume_i,
   input vc_id_t                                              consume_vc_i,
   input tlp_class_e                                          consume_cls_i,
   input tlp_credit_t                                         consume_data_i,
   input logic [NUM_VCS-1:0]                                  epoch_o,
-  input credit_ret_t                                         ret_i
+  input credit_ret_t                                         ret_i,
+  input hdr_credit_t  [NUM_VCS-1:0][NUM_CLASSES-1:0]         hdr_left_i,
+  input data_credit_t [NUM_VCS-1:0][NUM_CLASSES-1:0]         data_left_i
 );
 
   localparam int unsigned HDR_HALF  = 1 << (HDR_CREDIT_W - 1);
@@ -34,30 +35,30 @@ module gsw_fc_gate_props
   localparam int unsigned DATA_SUM_W = DATA_CREDIT_W + 1;
 
   // --------------------------------------------------------------------------
-  // Check of the cycle before
+  // Entry to the issue stage in the cycle before
   // --------------------------------------------------------------------------
-  logic        checked_q;
-  vc_id_t      checked_vc_q;
-  tlp_class_e  checked_cls_q;
-  tlp_credit_t checked_data_q;
+  logic        entered_q;
+  vc_id_t      entered_vc_q;
+  tlp_class_e  entered_cls_q;
+  tlp_credit_t entered_data_q;
   logic [NUM_VCS-1:0] ready_q;
   logic [NUM_VCS-1:0] epoch_q;
   fc_limit_t   limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      checked_q      <= 1'b0;
-      checked_vc_q   <= '0;
-      checked_cls_q  <= CLASS_P;
-      checked_data_q <= '0;
+      entered_q      <= 1'b0;
+      entered_vc_q   <= '0;
+      entered_cls_q  <= CLASS_P;
+      entered_data_q <= '0;
       ready_q        <= '0;
       epoch_q        <= '0;
       limit_q        <= '0;
     end else begin
-      checked_q      <= check_ok_o;
-      checked_vc_q   <= check_vc_i;
-      checked_cls_q  <= check_cls_i;
-      checked_data_q <= check_data_i;
+      entered_q      <= advance_i && check_ok_o;
+      entered_vc_q   <= check_vc_i;
+      entered_cls_q  <= check_cls_i;
+      entered_data_q <= check_data_i;
       ready_q        <= limit_i.vc_ready;
       epoch_q        <= epoch_q ^ (ready_q & ~limit_i.vc_ready);
       limit_q        <= limit_i;
@@ -67,16 +68,12 @@ module gsw_fc_gate_props
   // --------------------------------------------------------------------------
   // Interface rules
   // --------------------------------------------------------------------------
-  // A consume follows a passed check by one cycle, and a consume of the
-  // checked VC and class is forwarded to the check
-  `GSW_FV_ASSUME(consume_after_check,
-                 !consume_i || (checked_q && (consume_vc_i == checked_vc_q)
-                                && (consume_cls_i == checked_cls_q)
-                                && (consume_data_i == checked_data_q)))
-  `GSW_FV_ASSUME(consume_forwarded,
-                 !(check_valid_i && consume_i && (consume_vc_i == check_vc_i)
-                   && (consume_cls_i == check_cls_i))
-                 || (fwd_i && (fwd_data_i == consume_data_i)))
+  // A passed check enters the issue stage unless the scheduler drops it,
+  // and a consume is the TLP that entered in the cycle before
+  `GSW_FV_ASSUME(consume_after_enter,
+                 !consume_i || (entered_q && (consume_vc_i == entered_vc_q)
+                                && (consume_cls_i == entered_cls_q)
+                                && (consume_data_i == entered_data_q)))
   `GSW_FV_ASSUME(consume_on_ready, !consume_i || limit_i.vc_ready[consume_vc_i])
 
   `GSW_FV_ASSERT(epoch_follows_link, epoch_o == epoch_q)
@@ -124,7 +121,8 @@ module gsw_fc_gate_props
       end
 
       // The partner advertises at most half the field ahead of what was
-      // sent, and a Credit Limit only moves forward while the VC is up.
+      // sent, and a Credit Limit only moves forward while the VC is up and
+      // in the cycle in which it becomes ready.
       // Forward is judged in wide arithmetic from the room of the cycle
       // before and what was taken and given since, because a modulo step of
       // exactly half the field is ambiguous. Infinite credits hold for the
@@ -172,6 +170,14 @@ module gsw_fc_gate_props
                      !live || data_inf
                      || ((data_room + DATA_SUM_W'(data_take_q))
                          >= (data_room_q + DATA_SUM_W'(data_give_q))))
+      `GSW_FV_ASSUME(hdr_limit_forward_at_init,
+                     !(limit_i.vc_ready[vc] && !ready_q[vc]) || hdr_inf
+                     || (HDR_SUM_W'(HDR_CREDIT_W'(hdr_limit - limit_q.hdr_limit[vc][cls]))
+                         <= hdr_room))
+      `GSW_FV_ASSUME(data_limit_forward_at_init,
+                     !(limit_i.vc_ready[vc] && !ready_q[vc]) || data_inf
+                     || (DATA_SUM_W'(DATA_CREDIT_W'(data_limit - limit_q.data_limit[vc][cls]))
+                         <= data_room))
       `GSW_FV_ASSUME(infinite_stable,
                      !live || ((hdr_inf == limit_q.hdr_infinite[vc][cls])
                                && (data_inf == limit_q.data_infinite[vc][cls])))
@@ -186,17 +192,40 @@ module gsw_fc_gate_props
                      || (DATA_CREDIT_W'(data_limit - (data_used_q + DATA_CREDIT_W'(consume_data_i)))
                          <= DATA_CREDIT_W'(DATA_HALF)))
 
+      // The credits left for the check are the limit of the cycle before,
+      // minus Credits Consumed, minus the TLP that entered the issue stage
+      logic         charged;
+      hdr_credit_t  hdr_charge;
+      data_credit_t data_charge;
+
+      assign charged     = entered_q && (entered_vc_q == VC_W'(vc))
+                        && (entered_cls_q == tlp_class_e'(cls));
+      assign hdr_charge  = HDR_CREDIT_W'(charged);
+      assign data_charge = charged ? DATA_CREDIT_W'(entered_data_q) : '0;
+
+      `GSW_FV_ASSERT(hdr_left_exact,
+                     hdr_left_i[vc][cls]
+                     == HDR_CREDIT_W'(limit_q.hdr_limit[vc][cls] - hdr_used_q - hdr_charge))
+      `GSW_FV_ASSERT(data_left_exact,
+                     data_left_i[vc][cls]
+                     == DATA_CREDIT_W'(limit_q.data_limit[vc][cls] - data_used_q - data_charge))
+
       // A check passes exactly when the credits are there, counted in wide
-      // arithmetic from the room left, with the forwarded consume
+      // arithmetic from the room under the limit of the cycle before
+      logic [HDR_SUM_W-1:0]  hdr_check_room;
+      logic [DATA_SUM_W-1:0] data_check_room;
       logic [HDR_SUM_W-1:0]  hdr_need;
       logic [DATA_SUM_W-1:0] data_need;
       logic                  hdr_fits;
       logic                  data_fits;
 
-      assign hdr_need  = HDR_SUM_W'(1) + HDR_SUM_W'(fwd_i);
-      assign data_need = DATA_SUM_W'(check_data_i) + (fwd_i ? DATA_SUM_W'(fwd_data_i) : '0);
-      assign hdr_fits  = hdr_inf || (hdr_need <= hdr_room);
-      assign data_fits = data_inf || (check_data_i == '0) || (data_need <= data_room);
+      assign hdr_check_room  = HDR_SUM_W'(HDR_CREDIT_W'(limit_q.hdr_limit[vc][cls] - hdr_used_q));
+      assign data_check_room = DATA_SUM_W'(DATA_CREDIT_W'(limit_q.data_limit[vc][cls]
+                                                          - data_used_q));
+      assign hdr_need  = HDR_SUM_W'(1) + HDR_SUM_W'(hdr_charge);
+      assign data_need = DATA_SUM_W'(check_data_i) + DATA_SUM_W'(data_charge);
+      assign hdr_fits  = hdr_inf || (hdr_need <= hdr_check_room);
+      assign data_fits = data_inf || (check_data_i == '0) || (data_need <= data_check_room);
 
       `GSW_FV_ASSERT(check_exact,
                      !checked || (check_ok_o == (limit_i.vc_ready[vc] && hdr_fits && data_fits)))

@@ -52,15 +52,16 @@ bind gsw_fc_gate gsw_fc_gate_props u_gate_props (
   .check_vc_i    (check_vc_i),
   .check_cls_i   (check_cls_i),
   .check_data_i  (check_data_i),
-  .fwd_i         (fwd_i),
-  .fwd_data_i    (fwd_data_i),
   .check_ok_o    (check_ok_o),
+  .advance_i     (advance_i),
   .consume_i     (consume_i),
   .consume_vc_i  (consume_vc_i),
   .consume_cls_i (consume_cls_i),
   .consume_data_i(consume_data_i),
   .epoch_o       (epoch_o),
-  .ret_i         (ret_i)
+  .ret_i         (ret_i),
+  .hdr_left_i    (hdr_left_q),
+  .data_left_i   (data_left_q)
 );
 
 bind gsw_buf_free gsw_buf_free_props #(

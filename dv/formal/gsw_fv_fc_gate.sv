@@ -28,14 +28,15 @@ module gsw_fv_fc_gate
   // --------------------------------------------------------------------------
   // Scheduler stand-in
   // --------------------------------------------------------------------------
-  // A passed check moves to the issue stage, which consumes unless it is held
-  // (a freeze) or its VC went down.
+  // A passed check enters the issue stage unless it is held (a freeze
+  // decided in that cycle). The issue stage consumes unless its VC went down.
   logic        check_ok;
+  logic        advance;
+  logic        enter;
   logic        issue_q;
   vc_id_t      issue_vc_q;
   tlp_class_e  issue_cls_q;
   tlp_credit_t issue_data_q;
-  logic        fwd;
   logic        consume;
   logic [NUM_VCS-1:0] epoch;
 
@@ -46,7 +47,7 @@ module gsw_fv_fc_gate
       issue_cls_q  <= CLASS_P;
       issue_data_q <= '0;
     end else begin
-      issue_q      <= check_ok;
+      issue_q      <= enter;
       issue_vc_q   <= check_vc_i;
       issue_cls_q  <= check_cls_i;
       issue_data_q <= check_data_i;
@@ -57,8 +58,9 @@ module gsw_fv_fc_gate
     assume (check_cls_i != tlp_class_e'(2'd3));
   end
 
-  assign fwd     = issue_q && (issue_vc_q == check_vc_i) && (issue_cls_q == check_cls_i);
-  assign consume = issue_q && !hold_i && limit_i.vc_ready[issue_vc_q];
+  assign advance = !hold_i;
+  assign enter   = check_ok && advance;
+  assign consume = issue_q && limit_i.vc_ready[issue_vc_q];
 
   // --------------------------------------------------------------------------
   // Returned credits
@@ -133,9 +135,8 @@ module gsw_fv_fc_gate
     .check_vc_i    (check_vc_i),
     .check_cls_i   (check_cls_i),
     .check_data_i  (check_data_i),
-    .fwd_i         (fwd),
-    .fwd_data_i    (issue_data_q),
     .check_ok_o    (check_ok),
+    .advance_i     (advance),
     .consume_i     (consume),
     .consume_vc_i  (issue_vc_q),
     .consume_cls_i (issue_cls_q),
@@ -154,15 +155,16 @@ module gsw_fv_fc_gate
     .check_vc_i    (check_vc_i),
     .check_cls_i   (check_cls_i),
     .check_data_i  (check_data_i),
-    .fwd_i         (fwd),
-    .fwd_data_i    (issue_data_q),
     .check_ok_o    (check_ok),
+    .advance_i     (advance),
     .consume_i     (consume),
     .consume_vc_i  (issue_vc_q),
     .consume_cls_i (issue_cls_q),
     .consume_data_i(issue_data_q),
     .epoch_o       (epoch),
-    .ret_i         (ret)
+    .ret_i         (ret),
+    .hdr_left_i    (u_dut.hdr_left_q),
+    .data_left_i   (u_dut.data_left_q)
   );
 
   // --------------------------------------------------------------------------
@@ -170,15 +172,33 @@ module gsw_fv_fc_gate
   // --------------------------------------------------------------------------
   // The unit's counters equal the reference counts, which closes the
   // induction at a small depth.
-  `GSW_FV_ASSERT(helper_ready, u_dut.ready_q == ready_q)
-  `GSW_FV_ASSERT(helper_check, u_props.checked_q == issue_q)
+  `GSW_FV_ASSERT(helper_ready, (u_dut.ready_q == ready_q) && (u_props.ready_q == ready_q))
+  `GSW_FV_ASSERT(helper_enter,
+                 (u_props.entered_q == issue_q) && (u_props.entered_vc_q == issue_vc_q)
+                 && (u_props.entered_cls_q == issue_cls_q)
+                 && (u_props.entered_data_q == issue_data_q))
 
+  // The room under the limit of the cycle before is no more than the room
+  // under the present limit and covers the TLP charged to it, which makes
+  // every step of the induction local
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
     for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_cls
       `GSW_FV_ASSERT(helper_hdr,
                      u_dut.hdr_used_q[vc][cls] == u_props.g_vc[vc].g_cls[cls].hdr_used_q)
       `GSW_FV_ASSERT(helper_data,
                      u_dut.data_used_q[vc][cls] == u_props.g_vc[vc].g_cls[cls].data_used_q)
+      `GSW_FV_ASSERT(helper_hdr_room,
+                     !limit_i.vc_ready[vc] || limit_i.hdr_infinite[vc][cls]
+                     || ((u_props.g_vc[vc].g_cls[cls].hdr_check_room
+                          <= u_props.g_vc[vc].g_cls[cls].hdr_room)
+                         && (u_props.g_vc[vc].g_cls[cls].hdr_check_room
+                             >= u_props.g_vc[vc].g_cls[cls].hdr_charge)))
+      `GSW_FV_ASSERT(helper_data_room,
+                     !limit_i.vc_ready[vc] || limit_i.data_infinite[vc][cls]
+                     || ((u_props.g_vc[vc].g_cls[cls].data_check_room
+                          <= u_props.g_vc[vc].g_cls[cls].data_room)
+                         && (u_props.g_vc[vc].g_cls[cls].data_check_room
+                             >= u_props.g_vc[vc].g_cls[cls].data_charge)))
     end
   end
 

@@ -53,11 +53,11 @@ module gsw_egr_sched
   // Credit gate
   // --------------------------------------------------------------------------
   // A pick reads its candidate in the next cycle (chk_q), is checked against
-  // the credit counters in the cycle after (issue_q), and is issued, pushed
-  // and consumed from issue_q in the third. No path runs from the candidate
-  // select to the counters, or from the check to the queue manager.
+  // the registered credits left in the cycle after (issue_q), and is issued,
+  // pushed and consumed from issue_q in the third. No path runs from the
+  // candidate select to the counters, or from the check to the queue manager.
   logic                                                check_ok;
-  logic                                                fwd;
+  logic                                                advance;
   logic                                                consume;
   logic        [NUM_VCS-1:0]                           epoch;
   logic        [NUM_VCS-1:0][NUM_CLASSES-1:0]          hdr_avail;
@@ -68,9 +68,6 @@ module gsw_egr_sched
   issue_stage_t chk_q;
   issue_stage_t issue_q;
 
-  assign fwd = issue_q.valid && !issue_q.flush
-            && (issue_q.vc == chk_q.vc) && (issue_q.cls == chk_q.cls);
-
   gsw_fc_gate u_gate (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -79,9 +76,8 @@ module gsw_egr_sched
     .check_vc_i    (chk_q.vc),
     .check_cls_i   (chk_q.cls),
     .check_data_i  (chk_q.entry.data_credits),
-    .fwd_i         (fwd),
-    .fwd_data_i    (issue_q.entry.data_credits),
     .check_ok_o    (check_ok),
+    .advance_i     (advance),
     .consume_i     (consume),
     .consume_vc_i  (issue_q.vc),
     .consume_cls_i (issue_q.cls),
@@ -333,6 +329,7 @@ module gsw_egr_sched
   // of flush, and the check also on a VC that is not ready. The issue stage
   // is final, so its valid is a register and nothing is consumed or issued
   // before it. A TLP issued as the flush rises is removed by the read engine.
+  logic chk_keep;
   logic chk_live;
   logic int_port_leaving;
 
@@ -341,9 +338,12 @@ module gsw_egr_sched
   // port is about to be flushed, and is never issued as it is discarded.
   assign int_port_leaving = chk_q.internal && !chk_q.flush && flush_next_i;
 
-  assign chk_live = chk_q.valid && !freeze_i && !freeze_start_i && (chk_q.flush == flush_i)
-                 && !int_port_leaving
-                 && (chk_q.flush || (check_ok && fc_limit_i.vc_ready[chk_q.vc]));
+  assign chk_keep = chk_q.valid && !freeze_i && !freeze_start_i && (chk_q.flush == flush_i)
+                 && !int_port_leaving;
+  assign chk_live = chk_keep && (chk_q.flush || (check_ok && fc_limit_i.vc_ready[chk_q.vc]));
+
+  // The gate charges a passed check with exactly these drop terms
+  assign advance = chk_keep && !chk_q.flush;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,8 +363,8 @@ module gsw_egr_sched
   end
 
   // The credit gate clears a VC that leaves the ready state, so a TLP issued
-  // in that cycle consumes nothing there and owes no return. The flush that
-  // follows removes it.
+  // in that cycle consumes nothing there and owes no return. It is still
+  // pushed, and the read engine removes it with the other records of its VC.
   assign consume = issue_q.valid && !issue_q.flush && fc_limit_i.vc_ready[issue_q.vc];
   assign issuing = issue_q.valid;
 
