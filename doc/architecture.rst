@@ -435,26 +435,41 @@ Eligibility   *n* − 1 Eligibility of every queue registered from its candidate
 Pick          *n*     VC, source and class arbitration on the registered eligibility
 Select        *n* + 1 Candidate of the picked queue read from the queue manager.
                       Dropped on a freeze or a change of flush
-Check         *n* + 2 Partner credits checked against Credits Consumed. Dropped on a
-                      freeze, including one decided in this cycle, a change of
-                      flush, a VC that is not ready, or an entry of the internal
-                      TLP source whose port is being flushed (1.6.2). The result
-                      is the registered valid of the issue stage
+Check         *n* + 2 Credits of the TLP compared with the registered credits left
+                      for its VC and type. Dropped on a freeze, including one
+                      decided in this cycle, a change of flush, a VC that is not
+                      ready, or an entry of the internal TLP source whose port is
+                      being flushed (1.6.2). The result is the registered valid of
+                      the issue stage, and a TLP that enters it is charged to the
+                      credits left
 Issue         *n* + 3 Issue to the queue manager, push to the read engine and update
                       of Credits Consumed. Never dropped
 ============= ======= ===============================================================
 
-The check adds the credits of the TLP in the issue stage when it has the same
-VC and type, because that TLP updates the counters only at the end of the
-cycle. A credit return in the check cycle is seen a cycle later. A queue leaves
-the arbitration while it has a TLP in the pick, select, check or issue stage.
-A pick is made only while the records of the read engine in use, plus the TLPs
+The credit gate keeps, for each VC and credit type, a register of the header
+and data credits left for the TLP in the check stage: the Credit Limit minus
+Credits Consumed minus the TLP in the issue stage. It is loaded every cycle
+from the limit, the next value of Credits Consumed and the TLP that enters the
+issue stage, so a limit set at FC init or raised by UpdateFC, an entry to the
+issue stage and credits given back by an underrun walk, a flush or the
+removal of a VC's records all reach it, and the check compares registers only.
+A raised limit and returned credits are seen one cycle later, which only
+delays a send. An infinite credit type is a flag and passes every check. The register
+is asserted equal to the value recomputed from the counters in every cycle.
+
+A queue leaves the arbitration while it has a TLP in the pick, select, check
+or issue stage. A pick is made only while the records of the read engine in use, plus the TLPs
 in the pick, select, check and issue stages, are fewer than eight, so the final
 issue stage always finds a free record.
 Because the issue stage is never dropped, its valid is a register with no
 logic after it, and a TLP that reaches it is issued even in the cycle in which
 the read engine decides an underrun or its VC leaves the ready state. Such a
-TLP is removed by the walk or under the flush rule.
+TLP is removed by the walk or under the flush rule, or, when its VC left the
+ready state, by the read engine together with the unstarted records of that
+VC, whose queues it rewinds. That TLP consumes no credits. While a VC is not ready,
+its Credits Consumed stay zero, credits given back for it are ignored and its
+credits left follow the limit, so the VC starts again from the limit of its
+FC init and no credit is charged twice.
 
 The effect of an issue in cycle *n* on the queue is given below. The candidate
 is always FULL when the queue issues.
