@@ -182,6 +182,7 @@ module gsw_fc_gate_props
                      !live || ((hdr_inf == limit_q.hdr_infinite[vc][cls])
                                && (data_inf == limit_q.data_infinite[vc][cls])))
 
+`ifndef GSW_FV_FC_LOCAL
       // Never beyond the Credit Limit: (CL - (CC + need)) mod 2**n <= 2**(n-1)
       `GSW_FV_ASSERT(hdr_within_limit,
                      !take || hdr_inf
@@ -191,6 +192,7 @@ module gsw_fc_gate_props
                      !take || data_inf || (consume_data_i == '0)
                      || (DATA_CREDIT_W'(data_limit - (data_used_q + DATA_CREDIT_W'(consume_data_i)))
                          <= DATA_CREDIT_W'(DATA_HALF)))
+`endif
 
       // The credits left for the check are the limit of the cycle before,
       // minus Credits Consumed, minus the TLP that entered the issue stage
@@ -227,8 +229,24 @@ module gsw_fc_gate_props
       assign hdr_fits  = hdr_inf || (hdr_need <= hdr_check_room);
       assign data_fits = data_inf || (check_data_i == '0) || (data_need <= data_check_room);
 
+      // The same check by the modular rule of the limit
+      logic hdr_rule;
+      logic data_rule;
+
+      assign hdr_rule  = hdr_inf
+                      || (HDR_CREDIT_W'(limit_q.hdr_limit[vc][cls] - hdr_used_q - hdr_charge
+                                        - HDR_CREDIT_W'(1)) <= HDR_CREDIT_W'(HDR_HALF));
+      assign data_rule = data_inf || (check_data_i == '0)
+                      || (DATA_CREDIT_W'(limit_q.data_limit[vc][cls] - data_used_q - data_charge
+                                         - DATA_CREDIT_W'(check_data_i))
+                          <= DATA_CREDIT_W'(DATA_HALF));
+
+      `GSW_FV_ASSERT(check_rule,
+                     !checked || (check_ok_o == (limit_i.vc_ready[vc] && hdr_rule && data_rule)))
+`ifndef GSW_FV_FC_LOCAL
       `GSW_FV_ASSERT(check_exact,
                      !checked || (check_ok_o == (limit_i.vc_ready[vc] && hdr_fits && data_fits)))
+`endif
       `GSW_FV_ASSERT(infinite_honoured,
                      !(checked && limit_i.vc_ready[vc] && hdr_inf && (data_inf || check_data_i == '0))
                      || check_ok_o)

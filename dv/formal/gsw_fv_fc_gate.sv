@@ -187,6 +187,7 @@ module gsw_fv_fc_gate
                      u_dut.hdr_used_q[vc][cls] == u_props.g_vc[vc].g_cls[cls].hdr_used_q)
       `GSW_FV_ASSERT(helper_data,
                      u_dut.data_used_q[vc][cls] == u_props.g_vc[vc].g_cls[cls].data_used_q)
+`ifndef GSW_FV_FC_LOCAL
       `GSW_FV_ASSERT(helper_hdr_room,
                      !limit_i.vc_ready[vc] || limit_i.hdr_infinite[vc][cls]
                      || ((u_props.g_vc[vc].g_cls[cls].hdr_check_room
@@ -199,6 +200,7 @@ module gsw_fv_fc_gate
                           <= u_props.g_vc[vc].g_cls[cls].data_room)
                          && (u_props.g_vc[vc].g_cls[cls].data_check_room
                              >= u_props.g_vc[vc].g_cls[cls].data_charge)))
+`endif
     end
   end
 
