@@ -1,5 +1,5 @@
 // ============================================================================
-// gsw_qm.sv : queue manager with link stores and end status
+// gsw_qm.sv : queue manager and ingress end status
 // ============================================================================
 
 `include "gsw_assert.svh"
@@ -34,8 +34,6 @@ module gsw_qm
   output logic           [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0] id_uniform_o,
   output logic           [NUM_PORTS-1:0][NUM_DESTS-1:0][NUM_VCS-1:0][15:0] id_value_o
 );
-
-  localparam int unsigned ENGINE_W = $clog2(NUM_ENGINES);
 
   // --------------------------------------------------------------------------
   // Ordering counts
@@ -107,86 +105,16 @@ module gsw_qm
   end
 
   // --------------------------------------------------------------------------
-  // Link store per source partition
+  // Link stores
   // --------------------------------------------------------------------------
-  logic      [NUM_PORTS-1:0][NUM_ENGINES-1:0] part_req;
-  logic      [NUM_PORTS-1:0][NUM_ENGINES-1:0] part_gnt;
-  logic      [NUM_PORTS-1:0][ENGINE_W-1:0]    part_gnt_idx;
-  logic      [NUM_PORTS-1:0]                  part_gnt_valid;
-  qm_entry_t [NUM_PORTS-1:0]                  part_rd_data;
-  port_id_t  [NUM_ENGINES-1:0]                fetch_src_q;
-
-  for (genvar part = 0; part < NUM_PORTS; part++) begin : g_part
-    link_wr_t  part_wr;
-    hdr_idx_t  rd_addr;
-
-    // Only the destination engine of an enqueue writes
-    always_comb begin
-      part_wr = '0;
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        part_wr = part_wr | engine_link_wr[engine][part];
-      end
-    end
-
-    for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_req
-      assign part_req[part][engine] = fetch[engine].valid && (fetch[engine].src == PORT_W'(part));
-    end
-
-    gsw_rr_arb #(
-      .N(NUM_ENGINES)
-    ) u_rd_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (part_req[part]),
-      .advance_i  (1'b1),
-      .gnt_o      (part_gnt[part]),
-      .gnt_idx_o  (part_gnt_idx[part]),
-      .gnt_valid_o(part_gnt_valid[part])
-    );
-
-    assign rd_addr = fetch[part_gnt_idx[part]].addr;
-
-    gsw_ram_1r1w #(
-      .DEPTH(HDR_ENTRIES),
-      .WIDTH(QM_ENTRY_W)
-    ) u_link_store (
-      .clk_i    (clk_i),
-      .wr_en_i  (part_wr.valid),
-      .wr_addr_i(part_wr.addr),
-      .wr_data_i(part_wr.next),
-      .rd_en_i  (part_gnt_valid[part]),
-      .rd_addr_i(rd_addr),
-      .rd_data_o(part_rd_data[part])
-    );
-
-    logic [NUM_ENGINES-1:0] writer;
-
-    for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_writer
-      assign writer[engine] = engine_link_wr[engine][part].valid;
-    end
-
-    `GSW_ASSERT(one_link_writer, $onehot0(writer))
-  end
-
-  // Each engine asks one partition at a time, so it is granted at most once
-  always_comb begin
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      fetch_gnt[engine]  = part_gnt[fetch[engine].src][engine];
-      fetch_data[engine] = part_rd_data[fetch_src_q[engine]];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_src_q <= '0;
-    end else begin
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        if (fetch_gnt[engine]) begin
-          fetch_src_q[engine] <= fetch[engine].src;
-        end
-      end
-    end
-  end
+  gsw_qm_link u_link (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .link_wr_i   (engine_link_wr),
+    .fetch_i     (fetch),
+    .fetch_gnt_o (fetch_gnt),
+    .fetch_data_o(fetch_data)
+  );
 
   // --------------------------------------------------------------------------
   // Ingress end status per header entry
