@@ -9,7 +9,7 @@
 Two Murphi models check the protocols that the data link layer and the egress
 pipeline must keep. ``make model`` runs them with rumur (Debian package) and
 compiles the generated checker with ``-O2 -mcx16``. They run outside CI and
-each checks in a few seconds.
+each checks in under a minute.
 
 7.1 Ack, Nak and Replay
 =======================
@@ -68,9 +68,9 @@ only records.
 ``dv/murphi/issue.m`` models one source, one egress port and one VC with a
 posted and a non-posted queue, one firing per clock cycle. In each cycle the
 ingress may enqueue, the scheduler picks at most one queue that requests, the
-read engine sends, removes, holds or underruns its oldest issued TLP, the
-partner may return a credit, the link store may grant the fetch request, and
-the flush state may change. Every register updates at once from the values at
+read engine sends, removes, holds or underruns its oldest issued TLP, or sends
+it and underruns the next, the partner may return a credit, the link store may
+grant the fetch request, and the flush state may change. Every register updates at once from the values at
 the start of the cycle.
 
 The model has the stages and tables of the issue pipeline (1.6.1): the
@@ -78,11 +78,18 @@ registered eligibility, the pick, select, check and final issue stages, the
 candidate and successor registers of each queue with their EMPTY, FETCH and
 FULL states and the entries they hold, one fetch request register, the link
 store answer a cycle after its grant, and the enqueue bypasses into both
-registers. An underrun freezes the scheduler for the cycle of the decision and
-the cycle after, in which the rewinds reach the queues. The walk drops the TLP
-issued in the cycle of the underrun with the older ones. The ordering barrier
-is judged against the posted enqueue count of the cycle before, and the flush
-state is a register whose stage tags and removal follow 1.6.2. A rising flush
+registers. An underrun freezes the scheduler from the cycle of the decision.
+In the cycles after it the read engine walks its records from the newest, one
+a cycle, returns each record's credits and sends a rewind that reaches its
+queue a cycle later, and the freeze lasts through the cycle in which the last
+rewind arrives. The walk takes the TLP issued in the cycle of the underrun.
+The ordering counts are 12 bits wide, and each run starts them at 4093, 4094,
+4095 or 0, so the wrap can fall at any posted TLP of a run. The barrier is
+judged on these counts as the RTL judges it, against the posted enqueue count
+of the cycle before, and it travels with its entry through the link store,
+both registers, the issue record and the rewind. A met non-posted candidate
+takes the retired count as its barrier in every cycle in which it waits. The
+flush state is a register whose stage tags and removal follow 1.6.2. A rising flush
 is allowed once a run, and it may clear once the port has drained, after which
 the credit gate starts again. One run enqueues three posted and one non-posted
 TLP and allows one underrun and one flush period. The header credit counters
@@ -105,16 +112,20 @@ Link written before it is read      A fetch reads only the link of an entry enqu
                                     earlier cycle
 Enqueue count never older than      Assertion in the eligibility
 the entry
+Barrier across the wrap             The judgement on the 12-bit counts agrees with the judgement
+                                    on exact counts (assertion in the eligibility)
+Rewind order                        Each rewind names the newest issued entry of its queue, so
+                                    the entry before the candidate
 Credit balance                      Credits available, held by the partner and in flight add
                                     up to the advertisement, until the first flush
 Freedom from deadlock               rumur's stuttering check, with runs restarting
 =================================== ==============================================================
 
-The model explores 32,050 states in about five seconds (``make model``). A
-copy with two non-posted TLPs and two underruns in a run explored 488,147
-states in 94 seconds with no error. It is not run by ``make model``. Each of
-the faults below, planted in a copy of the model, is caught, which shows that
-the properties can fail.
+The model explores 153,136 states with no error in about 35 seconds of
+processor time (``make model``). Each of the faults below, planted in a copy
+of the model, is caught, which shows that the properties can fail. The last
+three were planted in this model, the others in its version without the walk
+and the 12-bit counts.
 
 =============================================================== ==============================================
 Planted fault                                                   Caught as
@@ -127,14 +138,16 @@ Fetch answer taken by the candidate without matching its entry  Candidate and su
 Fetch answer taken by the successor without matching its entry  Candidate and successor invariant
 Posted enqueue count two cycles old                             Enqueue count older than the entry
 Non-posted barrier ignored                                      Ordering assertion
+Barrier judged without the wrap                                 Barrier across the wrap (assertion)
+Rewind leaves the successor as it was                           Candidate and successor invariant
+Walk from the oldest record                                     Rewind order (assertion)
 =============================================================== ==============================================
 
-With every rewind reaching the queues in one cycle, a freeze in the cycle of
-the decision alone is enough, and the model finds no error when the second
-cycle is taken out. A pick in the rewind cycle selects in the cycle after,
-from the rewound candidate. The read engine sends one rewind a cycle, so its
-freeze must last at least until the cycle before the last rewind. 1.6.1 keeps
-it through the cycle of the last rewind.
+The freeze may end one cycle earlier than 1.6.1 states. With the freeze
+ending in the cycle before the last rewind arrives, the model explores 156,328
+states with no error, because a pick in the cycle of the last rewind selects
+in the cycle after, from the rewound candidate. 1.6.1 keeps the freeze through
+the cycle of the last rewind.
 
 Dropping a TLP in the select and check stages on a change of flush is not
 needed for credits, order or delivery. Without it the model finds no error,
@@ -143,11 +156,12 @@ The drop is kept so that a TLP picked while the port was flushed and checked
 after the port left that state is sent rather than removed.
 
 The model leaves out data credits, completions, relaxed and ID-based ordering,
-more than one source, VC and port arbitration, contention for the link store
-read port (a grant may be withheld for any number of cycles instead), a
-rewind spread over several cycles, and the 12-bit wrap of the ordering counts,
-which it keeps exact. The barrier refresh of a waiting candidate only matters
-at that wrap and is left out with it. With one queue per credit type, two TLPs
+more than one source, VC and port arbitration, and contention for the link
+store read port (a grant may be withheld for any number of cycles instead).
+A run holds three posted TLPs, so the case of 3,840 posted requests passing a
+waiting entry (1.5) is not reached. A retry is requested in the cycle in which
+its slot waits, where the RTL chooses it a cycle ahead, and the read engine
+drops every record it walks. With one queue per credit type, two TLPs
 of one type are never in the check and issue stages together, so the forward
 in the check is not exercised here. It is covered by the assertions on the
 Credits Consumed counters in the RTL. Completions obey the same barrier as

@@ -8,7 +8,9 @@
 -- the link store grant and a change of the flush state are chosen together,
 -- and all registers update at once from the values at the start of the cycle.
 -- Entries are named by their position in their queue since the start of the
--- run, so a register holding position k holds the entry enqueued k-th.
+-- run, so a register holding position k holds the entry enqueued k-th. The
+-- ordering counts are 12 bits wide and start each run at one of four values
+-- at or just below the wrap, so every posted TLP may be the one that wraps.
 
 const
   NUM_P      : 3;     -- posted TLPs enqueued in one run
@@ -17,6 +19,7 @@ const
   CNT_MOD    : 4;     -- header credit counters modulo this
   PARTNER    : 2;     -- header credits the partner has per class
   NULLIFIES  : 1;     -- underruns in one run
+  WRAP       : 4096;  -- ordering counts modulo this
   FLUSHES    : 1;     -- flush periods in one run
 
 type
@@ -24,7 +27,9 @@ type
   choice_t  : 0..2;   -- 0 none, 1 posted, 2 non-posted
   count_t   : 0..NUM_P;
   cnt_t     : 0..CNT_MOD-1;
-  outcome_t : enum { WAIT, DONE, UNDERRUN };
+  ocnt_t    : 0..WRAP-1;
+  -- DONE_UNDERRUN sends the oldest TLP and underruns the next in one cycle
+  outcome_t : enum { WAIT, DONE, UNDERRUN, DONE_UNDERRUN };
   slot_t    : enum { EMPTY, FETCH, FULL };
 
   stage_t : record
@@ -36,7 +41,15 @@ type
   flight_t : record
     class : class_t;
     index : count_t;
+    tag   : ocnt_t;     -- barrier as issued
     flush : boolean;
+  end;
+
+  rewind_t : record
+    valid : boolean;
+    class : class_t;
+    index : count_t;
+    tag   : ocnt_t;
   end;
 
   fetch_t : record
@@ -54,8 +67,12 @@ var
   succ       : array [class_t] of slot_t;    -- successor register
   cand_idx   : array [class_t] of count_t;   -- entry held, while full
   succ_idx   : array [class_t] of count_t;
-  barrier    : array [0..NUM_NP-1] of count_t;
+  cand_tag   : array [class_t] of ocnt_t;    -- barrier held with the entry
+  succ_tag   : array [class_t] of ocnt_t;
+  barrier    : array [0..NUM_NP-1] of count_t;  -- exact, for the ordering check
+  link_tag   : array [0..NUM_NP-1] of ocnt_t;   -- 12-bit barrier in the link store
   enq_seen   : count_t;                      -- posted enqueue count, a cycle old
+  base       : ocnt_t;                       -- ordering counts at the start of a run
 
   -- link store port
   fetch      : fetch_t;
@@ -73,7 +90,8 @@ var
   -- read engine
   flight     : array [0..IN_FLIGHT-1] of flight_t;
   flight_len : 0..IN_FLIGHT;
-  rewind_due : boolean;                      -- rewinds reach the queues next cycle
+  walking    : boolean;                      -- rewind walk over the records
+  rewind     : rewind_t;                     -- reaches the queue next cycle
   frozen     : boolean;
 
   -- credit gate and partner
@@ -132,6 +150,20 @@ begin
   return r < b & b <= e;
 end;
 
+-- The same judgement on 12-bit counts, as the RTL makes it
+function ocnt(n : count_t) : ocnt_t;
+begin
+  return (base + n) % WRAP;
+end;
+
+function tag_unmet(b : ocnt_t; r : count_t; e : count_t) : boolean;
+var ahead : ocnt_t; outstanding : ocnt_t;
+begin
+  ahead := (b + WRAP - ocnt(r)) % WRAP;
+  outstanding := (ocnt(e) + WRAP - ocnt(r)) % WRAP;
+  return ahead != 0 & ahead <= outstanding;
+end;
+
 function eligible(c : class_t) : boolean;
 begin
   if cand[c] != FULL | in_stage(pick_s, c) | in_stage(chk_s, c) | in_stage(iss_s, c) then
@@ -142,16 +174,24 @@ begin
   end;
   if c = 1 then
     assert barrier[issue_at[1]] <= enq_seen "enqueue count older than the entry";
-    if barrier_unmet(barrier[issue_at[1]], retired[0], enq_seen) then
+    assert tag_unmet(cand_tag[1], retired[0], enq_seen)
+           = barrier_unmet(barrier[issue_at[1]], retired[0], enq_seen)
+      "12-bit barrier judged other than the exact one";
+    if tag_unmet(cand_tag[1], retired[0], enq_seen) then
       return false;
     end;
   end;
   return credit_seen(c);
 end;
 
+function underruns(outcome : outcome_t) : boolean;
+begin
+  return outcome = UNDERRUN | outcome = DONE_UNDERRUN;
+end;
+
 function requests(c : class_t; outcome : outcome_t) : boolean;
 begin
-  return elig[c] & !frozen & outcome != UNDERRUN & flight_len + staged() < IN_FLIGHT
+  return elig[c] & !frozen & !underruns(outcome) & flight_len + staged() < IN_FLIGHT
          & elig_flush = flushed & !in_stage(pick_s, c);
 end;
 
@@ -172,6 +212,14 @@ begin
   f.valid := false;
   undefine f.class;
   undefine f.index;
+end;
+
+procedure clear_rewind(var r : rewind_t);
+begin
+  r.valid := false;
+  undefine r.class;
+  undefine r.index;
+  undefine r.tag;
 end;
 
 procedure empty_stages();
@@ -198,8 +246,11 @@ begin
     left[c] := 0;
   end;
   undefine barrier;
+  undefine link_tag;
   undefine cand_idx;
   undefine succ_idx;
+  undefine cand_tag;
+  undefine succ_tag;
   enq_seen := 0;
   clear_fetch(fetch);
   clear_fetch(rsp);
@@ -207,7 +258,8 @@ begin
   empty_stages();
   undefine flight;
   flight_len := 0;
-  rewind_due := false;
+  walking := false;
+  clear_rewind(rewind);
   frozen := false;
   flushed := false;
   drained := false;
@@ -224,9 +276,10 @@ rule "cycle"
   -- inputs that can happen
   (new_entry = 0 | enq[new_entry - 1] < total(new_entry - 1)) &
   (release = 0 | (held[release - 1] > 0 & !flushed)) &
-  (outcome = WAIT | flight_len > 0) &
-  (outcome != UNDERRUN | (flight_len > 0 & nullifies_left > 0 & !flushed)) &
-  (outcome != UNDERRUN | !flight[0].flush) &
+  (outcome = WAIT | (flight_len > 0 & !walking)) &
+  (outcome != UNDERRUN | (nullifies_left > 0 & !flushed & !flight[0].flush)) &
+  (outcome != DONE_UNDERRUN |
+     (flight_len > 1 & nullifies_left > 0 & !flushed & !flight[1].flush)) &
   (grant -> fetch.valid) &
   (flush_change -> (flushed -> drained) & (!flushed -> flushes_left > 0)) &
   -- the scheduler picks whenever a request is present
@@ -236,6 +289,7 @@ rule "cycle"
 var
   c         : class_t;
   head      : flight_t;
+  step      : flight_t;
   freeze    : boolean;
   removing  : boolean;
   issuing   : boolean;
@@ -244,18 +298,29 @@ var
   succ_n    : array [class_t] of slot_t;
   cidx_n    : array [class_t] of count_t;
   sidx_n    : array [class_t] of count_t;
+  ctag_n    : array [class_t] of ocnt_t;
+  stag_n    : array [class_t] of ocnt_t;
   chk_n     : stage_t;
   iss_n     : stage_t;
   fetch_n   : fetch_t;
   rsp_n     : fetch_t;
+  rewind_n  : rewind_t;
   fetch_free : boolean;
   want      : count_t;
+  tag       : ocnt_t;
   flush_n   : boolean;
   elig_n    : array [class_t] of boolean;
+  refresh   : boolean;
 begin
-  freeze := frozen | outcome = UNDERRUN;
+  freeze := frozen | underruns(outcome);
   for q : class_t do
     elig_n[q] := eligible(q);
+  end;
+
+  -- A met non-posted candidate that stays takes the retired count as its barrier
+  refresh := false;
+  if cand[1] = FULL & !(iss_s.valid & iss_s.class = 1) & !(rewind.valid & rewind.class = 1) then
+    refresh := !tag_unmet(cand_tag[1], retired[0], enq_seen);
   end;
 
   -- Check stage, against the counters before this cycle's consume
@@ -271,21 +336,41 @@ begin
     at[q] := issue_at[q];
     cand_n[q] := cand[q];
     succ_n[q] := succ[q];
-    if cand[q] = FULL then cidx_n[q] := cand_idx[q]; else undefine cidx_n[q]; end;
-    if succ[q] = FULL then sidx_n[q] := succ_idx[q]; else undefine sidx_n[q]; end;
+    if cand[q] = FULL then
+      cidx_n[q] := cand_idx[q];
+      ctag_n[q] := cand_tag[q];
+    else
+      undefine cidx_n[q];
+      undefine ctag_n[q];
+    end;
+    if succ[q] = FULL then
+      sidx_n[q] := succ_idx[q];
+      stag_n[q] := succ_tag[q];
+    else
+      undefine sidx_n[q];
+      undefine stag_n[q];
+    end;
   end;
 
-  -- Rewinds of the last cycle's underrun. The freeze emptied the stages.
-  if rewind_due then
+  -- Rewind of one record, newest first, so the entry is the one just before
+  -- the candidate, and the candidate moves down to the successor
+  if rewind.valid then
     assert !issuing "issue in the cycle of a rewind";
-    for q : class_t do
-      if issue_at[q] > retired[q] then
-        at[q] := retired[q];
-        cand_n[q] := FULL;
-        cidx_n[q] := retired[q];
-        if enq[q] > retired[q] + 1 then succ_n[q] := FETCH; else succ_n[q] := EMPTY; end;
-      end;
+    c := rewind.class;
+    assert rewind.index + 1 = issue_at[c] & rewind.index >= retired[c]
+      "rewind of an entry other than the newest issued";
+    at[c] := rewind.index;
+    succ_n[c] := cand[c];
+    if cand[c] = FULL then
+      sidx_n[c] := cand_idx[c];
+      stag_n[c] := cand_tag[c];
+    else
+      undefine sidx_n[c];
+      undefine stag_n[c];
     end;
+    cand_n[c] := FULL;
+    cidx_n[c] := rewind.index;
+    ctag_n[c] := rewind.tag;
   end;
 
   -- Issue stage: final, reads only registers
@@ -299,6 +384,7 @@ begin
     assert flight_len < IN_FLIGHT "issue beyond the records";
     flight[flight_len].class := c;
     flight[flight_len].index := issue_at[c];
+    flight[flight_len].tag := cand_tag[c];
     flight[flight_len].flush := iss_s.flush;
     flight_len := flight_len + 1;
     if !iss_s.flush then
@@ -307,7 +393,15 @@ begin
     at[c] := issue_at[c] + 1;
     -- successor moves up, a fetch in progress now fills the candidate
     cand_n[c] := succ[c];
-    if succ[c] = FULL then cidx_n[c] := succ_idx[c]; else undefine cidx_n[c]; end;
+    if succ[c] = FULL then
+      cidx_n[c] := succ_idx[c];
+      ctag_n[c] := succ_tag[c];
+    else
+      undefine cidx_n[c];
+      undefine ctag_n[c];
+    end;
+    undefine sidx_n[c];
+    undefine stag_n[c];
     if succ[c] = FULL & enq[c] > issue_at[c] + 2 then
       succ_n[c] := FETCH;
       if fetch_free then
@@ -323,12 +417,15 @@ begin
   -- Link store answer of the last cycle, taken by the slot that waits for it
   if rsp.valid then
     c := rsp.class;
+    if c = 1 then tag := link_tag[rsp.index]; else tag := 0; end;
     if cand_n[c] = FETCH & at[c] = rsp.index then
       cand_n[c] := FULL;
       cidx_n[c] := rsp.index;
+      ctag_n[c] := tag;
     elsif succ_n[c] = FETCH & at[c] + 1 = rsp.index then
       succ_n[c] := FULL;
       sidx_n[c] := rsp.index;
+      stag_n[c] := tag;
     end;
   end;
   for q : class_t do
@@ -349,25 +446,31 @@ begin
     c := new_entry - 1;
     if c = 1 then
       barrier[enq[1]] := enq[0];
+      link_tag[enq[1]] := ocnt(enq[0]);
+      tag := ocnt(enq[0]);
+    else
+      tag := 0;
     end;
     if enq[c] = at[c] then
       assert cand_n[c] = EMPTY "enqueue onto a filled candidate";
       cand_n[c] := FULL;
       cidx_n[c] := enq[c];
+      ctag_n[c] := tag;
     elsif enq[c] = at[c] + 1 then
       assert succ_n[c] = EMPTY "enqueue onto a filled successor";
       succ_n[c] := FULL;
       sidx_n[c] := enq[c];
+      stag_n[c] := tag;
     end;
     enq[c] := enq[c] + 1;
   end;
 
-  -- Retry of a slot that still waits, when nothing asks for it
+  -- Retry of a slot that still waits, when no answer of its queue is due
   if !fetch_n.valid then
     for q : class_t do
       if !fetch_n.valid & (cand_n[q] = FETCH | succ_n[q] = FETCH) then
         if cand_n[q] = FETCH then want := at[q]; else want := at[q] + 1; end;
-        if !(rsp_n.valid & rsp_n.class = q & rsp_n.index = want) then
+        if !(rsp_n.valid & rsp_n.class = q) then
           fetch_n.valid := true;
           fetch_n.class := q;
           fetch_n.index := want;
@@ -381,7 +484,7 @@ begin
   end;
 
   -- Read engine: oldest issued TLP
-  if outcome = DONE then
+  if outcome = DONE | outcome = DONE_UNDERRUN then
     head := flight[0];
     removing := head.flush | flushed;
     if !removing then
@@ -399,18 +502,26 @@ begin
     end;
     undefine flight[IN_FLIGHT - 1];
     flight_len := flight_len - 1;
-  elsif outcome = UNDERRUN then
-    -- nullify, drop the later issued TLPs with the one pushed now, return credits
-    for i : 0..IN_FLIGHT-1 do
-      if i < flight_len then
-        if !flight[i].flush then
-          consumed[flight[i].class] := (consumed[flight[i].class] + CNT_MOD - 1) % CNT_MOD;
-        end;
-      end;
-    end;
-    undefine flight;
-    flight_len := 0;
+  end;
+
+  -- Rewind walk, one record a cycle from the newest, each record's credits
+  -- returned as it is dropped. It starts in the cycle after the underrun.
+  clear_rewind(rewind_n);
+  if underruns(outcome) then
+    walking := true;
     nullifies_left := nullifies_left - 1;
+  elsif walking then
+    step := flight[flight_len - 1];
+    if !step.flush then
+      consumed[step.class] := (consumed[step.class] + CNT_MOD - 1) % CNT_MOD;
+    end;
+    rewind_n.valid := true;
+    rewind_n.class := step.class;
+    rewind_n.index := step.index;
+    rewind_n.tag := step.tag;
+    undefine flight[flight_len - 1];
+    flight_len := flight_len - 1;
+    walking := flight_len > 0;
   end;
 
   -- Select stage
@@ -442,17 +553,19 @@ begin
     end;
   end;
 
+  if refresh then
+    ctag_n[1] := ocnt(retired[0]);
+  end;
+
   -- Registers
   for q : class_t do
     elig[q] := elig_n[q];
   end;
   elig_flush := flushed;
   enq_seen := enq[0];
-  if outcome = UNDERRUN then
-    rewind_due := true;
+  if underruns(outcome) then
     empty_stages();
   else
-    rewind_due := false;
     iss_s := iss_n;
     if iss_n.valid then iss_index := chk_index; else undefine iss_index; end;
     chk_s := chk_n;
@@ -465,13 +578,27 @@ begin
       clear_stage(pick_s);
     end;
   end;
-  frozen := outcome = UNDERRUN;
+  -- The freeze lasts through the cycle in which the last rewind arrives
+  frozen := underruns(outcome) | walking | rewind_n.valid;
+  rewind := rewind_n;
   for q : class_t do
     issue_at[q] := at[q];
     cand[q] := cand_n[q];
     succ[q] := succ_n[q];
-    if cand_n[q] = FULL then cand_idx[q] := cidx_n[q]; else undefine cand_idx[q]; end;
-    if succ_n[q] = FULL then succ_idx[q] := sidx_n[q]; else undefine succ_idx[q]; end;
+    if cand_n[q] = FULL then
+      cand_idx[q] := cidx_n[q];
+      cand_tag[q] := ctag_n[q];
+    else
+      undefine cand_idx[q];
+      undefine cand_tag[q];
+    end;
+    if succ_n[q] = FULL then
+      succ_idx[q] := sidx_n[q];
+      succ_tag[q] := stag_n[q];
+    else
+      undefine succ_idx[q];
+      undefine succ_tag[q];
+    end;
   end;
   fetch := fetch_n;
   rsp := rsp_n;
@@ -491,9 +618,12 @@ begin
   reset_all();
 end;
 
+ruleset start : 0..3 do
 startstate
 begin
+  base := (WRAP - 3 + start) % WRAP;
   reset_all();
+end;
 end;
 
 invariant "issue pointer between head and tail"
