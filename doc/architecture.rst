@@ -238,9 +238,10 @@ function). Each queue has a commit head, an issue pointer that runs ahead of
 it, and a tail. The head retires when its TLP's last beat is handed to the
 transmit DLL without nullification, or when it is discarded. Two registers per
 queue hold the entry at the issue pointer (the candidate) and the entry after
-it (the successor). Each is loaded from the link store, or directly from an
-enqueue whose entry lands in its position in the same cycle, so an entry
-enqueued behind an in-flight TLP is never lost (1.6.1).
+it (the successor). Each is loaded from the link store, from the other
+register at an issue or a rewind, or directly from an enqueue whose entry
+lands in its position in the same cycle, so an entry enqueued behind an
+in-flight TLP is never lost (1.6.1).
 
 A non-posted request or a completion records at enqueue the number of posted
 requests enqueued before it from the same source to the same destination and
@@ -390,12 +391,6 @@ link store read that refills the successor is made in the next cycle. An
 enqueue whose entry lands in one of the two positions is written into that
 register directly.
 
-The successor register, its bypasses and the rules below that involve it are
-not yet built. In the present RTL an issue starts the link store read of the
-next entry and the candidate waits for its answer, so one queue issues less
-often than this section states. The final issue stage, the single flush
-register and the barrier judgement are built as specified.
-
 The registers of one queue in the queue manager are listed below.
 
 =================== ===========================================================
@@ -412,13 +407,15 @@ Register            Contents
 ``succ_state``      EMPTY, FETCH or FULL
 ``last``            Header index of the last issued entry, whose link a
                     candidate in FETCH reads
+``follow``          At least one entry follows the candidate
 ``more``            At least one entry follows the successor, and its link is
                     written
 =================== ===========================================================
 
-``more`` is registered from the next values of ``count`` and ``issued``, so an
-entry enqueued in cycle *n* counts from *n* + 1. A link written in cycle *n* can
-be read from *n* + 1, so a fetch never reads a link that is not yet written.
+``follow`` and ``more`` are registered from the next values of ``count`` and
+``issued``, so an entry enqueued in cycle *n* counts from *n* + 1. A link
+written in cycle *n* can be read from *n* + 1, so a fetch never reads a link
+that is not yet written.
 Each engine has one fetch request register and reads the link store of the
 entry before the position it fills. A fetch is granted by the partition's read
 port, shared by the eight egress engines and the internal drain, and its answer
@@ -469,16 +466,16 @@ FULL, ``more`` clear       old successor           EMPTY, or the entry     None
 FETCH                      FETCH                   EMPTY                   The read in progress fills the
                                                                            candidate. The successor is fetched
                                                                            once the candidate is FULL
-FETCH, answer in *n*       FULL with the answer    EMPTY                   The successor is fetched from
-                                                                           *n* + 1
+FETCH, answer in *n*       FULL with the answer    FETCH, or EMPTY when    Requested by a retry from *n* + 1
+                                                   nothing follows
 EMPTY                      EMPTY, or the entry     EMPTY                   None
                            enqueued in *n*
 ========================== ======================= ======================= ===================================
 
 An enqueue into a queue in cycle *n* writes the link of the previous tail
 whenever ``count`` is not zero, including when the previous tail is in flight,
-because a rewind reads it. The new entry is placed as below, taking the
-positions after any issue or rewind of the same cycle.
+because the link is read again after a rewind. The new entry is placed as
+below, taking the positions after any issue or rewind of the same cycle.
 
 =================================================== ===============================
 Queue when the entry arrives                        Entry goes to
@@ -496,11 +493,12 @@ unissued entry issues fills the new candidate. An enqueue in the cycle in
 which the candidate issues and the successor is the last entry fills the new
 successor. An answer from the link store is written into the slot that waits
 for the entry it names (the one after the entry whose link was read) and is
-dropped when no slot waits for that entry, which is the case after a rewind.
-The answer is matched against the slots as the issue, rewind and enqueue of
+dropped when no slot waits for that entry, which can be the case after a
+rewind. The answer is matched against the slots as the issue and rewind of
 the same cycle leave them. An answer for the successor in the cycle in which
-the queue issues therefore fills the new candidate, and an answer in the
-cycle of a rewind is dropped unless it names the entry after the head.
+the queue issues therefore fills the new candidate, and an answer for the
+candidate in the cycle of a rewind fills the successor, into which the rewind
+moved the waiting slot.
 An answer that arrives after a rewind and names the entry that a slot now
 waits for is taken, because a link never changes while its entry is queued.
 
@@ -514,30 +512,33 @@ Retire                                     ``count`` and ``issued`` fall by one.
                                            candidate and successor are unchanged. A retire
                                            and an issue of one queue in one cycle are
                                            independent
-Rewind, naming the head entry              Candidate FULL with the head from *n* + 1,
-                                           ``issued`` zero whatever a retire of *n* does.
-                                           Successor FETCH when ``count`` after the
-                                           retires of *n* is 2 or more, read from the head's
-                                           link, otherwise EMPTY. An enqueue in *n* of the
-                                           entry after the head fills the successor
+Rewind of one issued entry                 Candidate FULL with the entry named from *n* + 1.
+                                           The old candidate moves to the successor with its
+                                           state, and the old successor is dropped. ``issued``
+                                           falls by one, and by two with a retire of *n*. An
+                                           enqueue in *n* onto a queue with no unissued entry
+                                           fills the successor
 Underrun decided by the read engine        Freeze from *n*. The pick, select and check stages
                                            are emptied. The TLP in the issue stage is issued
                                            and pushed, and belongs to the walk, which drops it
                                            and returns its credits
 ========================================== ====================================================
 
-The read engine sends one rewind a cycle, one for each queue with a TLP issued
-and not retired, naming the queue's head entry. The rewind carries the head's
-fields (class, data credits, barrier, RO, IDO and order ID) from the record
-that the read engine keeps for it, as they were at its issue, because the
-link store entry that held them may already have been reused. A retire and a
-rewind of one queue can meet in one cycle, since the engine decides the
-retire of one TLP and the underrun of the next together. The rewind then
-takes the count after the retire, so a successor is never fetched from the
-link of the tail. The freeze holds from the
-decision through the cycle in which the last rewind reaches the queue manager,
-and picks resume in the cycle after, so a rewind never meets an issue and every
-select reads a rewound candidate. The first pick after the freeze may use an eligibility registered before
+The read engine walks its records from the newest, one a cycle, and sends a
+rewind for every record whose TLP is still queued, naming its entry. The
+rewinds of one queue therefore arrive newest first, and each names the entry
+just before the queue's candidate. A rewind is the reverse of an issue and
+reads no link. The rewind carries the entry's fields (class, data credits,
+barrier, RO, IDO and order ID) from the record that the read engine keeps for
+it, as they were at its issue, because the link store entry that held them
+may already have been reused. A refreshed barrier moves down with its
+candidate into the successor and stays met. A retire and a rewind of one
+queue can meet in one cycle, since the engine decides the retire of one TLP
+and the underrun of the next together. The retire removes the oldest entry
+and the rewind names the newest issued one, so they never name the same
+entry. The freeze holds from the decision through the cycle in which the last
+rewind reaches the queue manager, and picks resume in the cycle after, so a
+rewind never meets an issue and every select reads a rewound candidate. The first pick after the freeze may use an eligibility registered before
 the rewind. That is harmless, because a rewound candidate is FULL and its
 barrier is never later than that of the entry it replaces.
 
@@ -602,8 +603,8 @@ cycle before its first judgement. The choices below were made for it and hold fo
 * A fetch answer is matched by the entry it names, not by the request that
   asked for it, so a rewind need not cancel a fetch in progress.
 * A queue waits for at most one link store answer at a time. The candidate is
-  filled before the successor, and a retry is made only for a slot that no
-  request or answer covers.
+  filled before the successor, and a retry is made only for a queue that no
+  request or answer of its own covers.
 * A retry is chosen by round robin a cycle before it is requested and held in a
   register of its own, so the choice never meets the issue in one cycle. An
   issue that needs a fetch goes first. A retry that went stale meanwhile,

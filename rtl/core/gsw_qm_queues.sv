@@ -1,5 +1,5 @@
 // ============================================================================
-// gsw_qm_queues.sv : queue pointers and successors of one engine
+// gsw_qm_queues.sv : queue pointers, candidates and successors of one engine
 // ============================================================================
 
 `include "gsw_assert.svh"
@@ -46,11 +46,10 @@ module gsw_qm_queues
 );
 
   typedef enum logic [1:0] {
-    CAND_NONE  = 2'd0,
-    CAND_VALID = 2'd1,
-    CAND_FETCH = 2'd2,
-    CAND_WAIT  = 2'd3
-  } cand_state_e;
+    SLOT_EMPTY = 2'd0,
+    SLOT_FETCH = 2'd1,
+    SLOT_FULL  = 2'd2
+  } slot_state_e;
 
   typedef logic [QUEUE_W-1:0] queue_idx_t;
 
@@ -66,20 +65,24 @@ module gsw_qm_queues
   // --------------------------------------------------------------------------
   // Queue state
   // --------------------------------------------------------------------------
-  logic        [QCOUNT_W-1:0] count_q  [NUM_QUEUES];
-  logic        [ISSUED_W-1:0] issued_q [NUM_QUEUES];
-  cand_state_e                state_q  [NUM_QUEUES];
-  hdr_idx_t                   tail_q   [NUM_QUEUES];
-  hdr_idx_t                   last_q   [NUM_QUEUES];
-  qm_entry_t                  cand_q   [NUM_QUEUES];
+  logic        [QCOUNT_W-1:0] count_q      [NUM_QUEUES];
+  logic        [ISSUED_W-1:0] issued_q     [NUM_QUEUES];
+  hdr_idx_t                   tail_q       [NUM_QUEUES];
+  hdr_idx_t                   last_q       [NUM_QUEUES];
+  qm_entry_t                  cand_q       [NUM_QUEUES];
+  slot_state_e                cand_state_q [NUM_QUEUES];
+  qm_entry_t                  succ_q       [NUM_QUEUES];
+  slot_state_e                succ_state_q [NUM_QUEUES];
+  logic                       follow_q     [NUM_QUEUES];
+  logic                       more_q       [NUM_QUEUES];
 
   // --------------------------------------------------------------------------
   // Enqueue decode
   // --------------------------------------------------------------------------
-  logic      [NUM_QUEUES-1:0] enq_hit;
-  qm_entry_t [NUM_PORTS-1:0]  enq_entry;
-  queue_idx_t [NUM_PORTS-1:0] enq_queue;
-  logic      [NUM_PORTS-1:0]  enq_mine;
+  logic       [NUM_QUEUES-1:0] enq_hit;
+  qm_entry_t  [NUM_PORTS-1:0]  enq_entry;
+  queue_idx_t [NUM_PORTS-1:0]  enq_queue;
+  logic       [NUM_PORTS-1:0]  enq_mine;
 
   for (genvar src = 0; src < NUM_PORTS; src++) begin : g_enq
     assign enq_mine[src]  = enq_i[src].valid && (enq_i[src].desc.dest == DEST_W'(ENGINE));
@@ -92,7 +95,8 @@ module gsw_qm_queues
     assign enq_entry[src].id_ordered   = enq_i[src].desc.id_ordered;
     assign enq_entry[src].order_id     = enq_i[src].desc.order_id;
 
-    // Link the new entry behind the current tail. Fields stay zero when idle
+    // Link the new entry behind the current tail, also when the tail is in
+    // flight, because a rewind walks back onto it. Fields stay zero when idle
     // because the link store ORs the writes of all engines.
     always_comb begin
       link_wr_o[src] = '0;
@@ -118,63 +122,62 @@ module gsw_qm_queues
   end
 
   // --------------------------------------------------------------------------
-  // Scheduler events
-  // --------------------------------------------------------------------------
-  queue_idx_t issue_queue;
-  logic       issue_needs_fetch;
-
-  assign issue_queue = queue_of(issue_i.src, issue_i.vc, issue_i.cls);
-
-  // Formed from the per-queue compares, not from a wide select of the counts
-  logic [NUM_QUEUES-1:0] issue_follows;
-  hdr_idx_t [NUM_QUEUES-1:0] issue_idx_hit;
-  hdr_idx_t              issue_idx;
-
-  always_comb begin
-    issue_idx = '0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      issue_idx = issue_idx | issue_idx_hit[queue];
-    end
-  end
-
-  assign issue_needs_fetch = |issue_follows;
-
-  // --------------------------------------------------------------------------
   // Successor fetch
   // --------------------------------------------------------------------------
-  link_fetch_t         fetch_q;
-  queue_idx_t          fetch_queue_q;
-  logic                rsp_valid_q;
-  queue_idx_t          rsp_queue_q;
-  logic                fetch_free;
+  // One request register per engine. An issue that leaves its successor to
+  // be fetched writes it directly, and a slot that it could not serve is
+  // picked up by a retry. An answer carries the entry whose link was read
+  // and is taken only by a slot that waits for the entry after it.
+  link_fetch_t           fetch_q;
+  queue_idx_t            fetch_queue_q;
+  logic                  rsp_valid_q;
+  queue_idx_t            rsp_queue_q;
+  hdr_idx_t              rsp_addr_q;
+  logic                  fetch_free;
+  logic                  fetch_granted;
+
+  queue_idx_t            issue_queue;
+  logic [NUM_QUEUES-1:0] issue_fetch;
+  hdr_idx_t [NUM_QUEUES-1:0] issue_addr_hit;
+  hdr_idx_t              issue_addr;
+  logic                  issue_needs_fetch;
+
   logic [NUM_QUEUES-1:0] retry_req;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_QUEUES-1:0] retry_gnt;  // index output is used instead
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [QUEUE_W-1:0]  retry_idx;
-  logic                retry_valid;
-  logic                retry_take;
-  link_fetch_t         retry_q;
-  queue_idx_t          retry_queue_q;
-  logic                fetch_granted;
+  logic [QUEUE_W-1:0]    retry_idx;
+  logic                  retry_valid;
+  logic                  retry_take;
+  link_fetch_t           retry_q;
+  queue_idx_t            retry_queue_q;
+  hdr_idx_t              want_addr [NUM_QUEUES];
 
-  // A held request stays until it is granted, even when its queue has been
-  // rewound meanwhile, so the request to the link stores comes from a
-  // register. Its answer is taken only by a queue that still waits for the
-  // successor of that same entry.
   assign fetch_granted = fetch_q.valid && fetch_gnt_i;
   assign fetch_free    = !fetch_q.valid || fetch_gnt_i;
   assign fetch_o       = fetch_q;
 
+  // Formed from the per-queue compares, not from a wide select
+  assign issue_queue       = queue_of(issue_i.src, issue_i.vc, issue_i.cls);
+  assign issue_needs_fetch = |issue_fetch;
+
+  always_comb begin
+    issue_addr = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      issue_addr = issue_addr | issue_addr_hit[queue];
+    end
+  end
+
   // A retry is chosen a cycle before it is requested, so the round robin
-  // over the queues and the select of the link address end in a register.
-  // A retry that went stale meanwhile, because its queue was rewound, is
-  // granted and then matches no waiting slot.
+  // and the address select end in a register. It is asked only for a queue
+  // that no request or answer of its own covers.
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      retry_req[queue] = (state_q[queue] == CAND_FETCH)
+      retry_req[queue] = ((cand_state_q[queue] == SLOT_FETCH)
+                          || (succ_state_q[queue] == SLOT_FETCH))
                       && !(fetch_q.valid && (fetch_queue_q == QUEUE_W'(queue)))
-                      && !(retry_q.valid && (retry_queue_q == QUEUE_W'(queue)));
+                      && !(retry_q.valid && (retry_queue_q == QUEUE_W'(queue)))
+                      && !(rsp_valid_q && (rsp_queue_q == QUEUE_W'(queue)));
     end
   end
 
@@ -200,17 +203,19 @@ module gsw_qm_queues
       retry_queue_q <= '0;
       rsp_valid_q   <= 1'b0;
       rsp_queue_q   <= '0;
+      rsp_addr_q    <= '0;
     end else begin
       rsp_valid_q <= fetch_granted;
       if (fetch_granted) begin
         rsp_queue_q <= fetch_queue_q;
+        rsp_addr_q  <= fetch_q.addr;
       end
 
       if (fetch_free) begin
         if (issue_needs_fetch) begin
           fetch_q.valid <= 1'b1;
           fetch_q.src   <= issue_i.src;
-          fetch_q.addr  <= issue_idx;
+          fetch_q.addr  <= issue_addr;
           fetch_queue_q <= issue_queue;
         end else if (retry_q.valid) begin
           fetch_q       <= retry_q;
@@ -223,7 +228,7 @@ module gsw_qm_queues
       if (retry_take) begin
         retry_q.valid <= 1'b1;
         retry_q.src   <= QUEUE_SRC[retry_idx];
-        retry_q.addr  <= last_q[retry_idx];
+        retry_q.addr  <= want_addr[retry_idx];
         retry_queue_q <= retry_idx;
       end else if (fetch_free && !issue_needs_fetch) begin
         retry_q.valid <= 1'b0;
@@ -243,9 +248,7 @@ module gsw_qm_queues
     logic do_issue;
     logic do_retire;
     logic do_rewind;
-    logic do_grant;
-    logic do_rsp;
-    logic succ_follows;
+    logic do_answer;
 
     // Events are decoded from their fields, so no index adder sits behind
     // the scheduler's issue register
@@ -257,89 +260,159 @@ module gsw_qm_queues
     assign do_issue  = issue_i.valid && names_queue(issue_i.src, issue_i.vc, issue_i.cls);
     assign do_retire = retire_i.valid && names_queue(retire_i.src, retire_i.vc, retire_i.cls);
     assign do_rewind = rewind_i.valid && names_queue(rewind_i.src, rewind_i.vc, rewind_i.cls);
-    assign do_grant  = fetch_granted && (fetch_queue_q == QUEUE_W'(queue))
-                    && (state_q[queue] == CAND_FETCH) && (fetch_q.addr == last_q[queue]);
-    assign do_rsp    = rsp_valid_q && (rsp_queue_q == QUEUE_W'(queue));
+    assign do_answer = rsp_valid_q && (rsp_queue_q == QUEUE_W'(queue));
 
-    // Another entry already sits behind the one being issued
-    assign succ_follows         = count_q[queue] > QCOUNT_W'(issued_q[queue]) + 1'b1;
-    assign issue_follows[queue] = do_issue && succ_follows;
-    assign issue_idx_hit[queue] = do_issue ? cand_q[queue].idx : '0;
+    assign issue_fetch[queue]    = do_issue && (succ_state_q[queue] == SLOT_FULL) && more_q[queue];
+    assign issue_addr_hit[queue] = issue_fetch[queue] ? succ_q[queue].idx : '0;
+    assign want_addr[queue]      = (cand_state_q[queue] == SLOT_FETCH) ? last_q[queue]
+                                                                       : cand_q[queue].idx;
 
-    // A waiting candidate whose barrier is met takes the retired count as its
-    // barrier, so that it stays met however many posted requests pass it
-    logic refresh;
+    // ------------------------------------------------------------------------
+    // Slots after the rewind or issue of this cycle
+    // ------------------------------------------------------------------------
+    // Unissued entries after the event, before this cycle's enqueue: none,
+    // exactly one, or two and more
+    qm_entry_t   cand_mid;
+    slot_state_e cand_state_mid;
+    qm_entry_t   succ_mid;
+    slot_state_e succ_state_mid;
+    hdr_idx_t    last_d;
+    logic        none_mid;
+    logic        one_mid;
+    logic        two_mid;
 
-    assign refresh = (CLS != int'(CLASS_P)) && (state_q[queue] == CAND_VALID)
-                  && !barrier_unmet(cand_q[queue].barrier, ret_cnt_i[SRC][VC],
-                                    enq_cnt_i[SRC][VC]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_q[queue]  <= '0;
-        issued_q[queue] <= '0;
-        state_q[queue]  <= CAND_NONE;
-        tail_q[queue]   <= '0;
-        last_q[queue]   <= '0;
-        cand_q[queue]   <= '0;
-      end else begin
-        // Occupancy
-        count_q[queue]  <= count_q[queue] + QCOUNT_W'(do_enq) - QCOUNT_W'(do_retire);
-        issued_q[queue] <= issued_q[queue] + ISSUED_W'(do_issue)
-                         - ISSUED_W'(do_retire) - ISSUED_W'(do_rewind);
-        if (do_enq) begin
-          tail_q[queue] <= enq_entry[SRC].idx;
-        end
-
-        // Candidate, oldest source first: rewind, issue, fetch, enqueue
-        if (do_rewind) begin
-          state_q[queue] <= CAND_VALID;
-          cand_q[queue]  <= rewind_i.entry;
-        end else if (do_issue) begin
-          last_q[queue] <= cand_q[queue].idx;
-          if (succ_follows) begin
-            state_q[queue] <= CAND_FETCH;
-          end else if (do_enq) begin
-            state_q[queue] <= CAND_VALID;
-            cand_q[queue]  <= enq_entry[SRC];
-          end else begin
-            state_q[queue] <= CAND_NONE;
-          end
-        end else if (do_grant) begin
-          state_q[queue] <= CAND_WAIT;
-        end else if (do_rsp && (state_q[queue] == CAND_WAIT)) begin
-          state_q[queue] <= CAND_VALID;
-          cand_q[queue]  <= fetch_data_i;
-        end else if (do_enq && (state_q[queue] == CAND_NONE)) begin
-          state_q[queue] <= CAND_VALID;
-          cand_q[queue]  <= enq_entry[SRC];
-        end else if (refresh) begin
-          cand_q[queue].barrier <= ret_cnt_i[SRC][VC];
-        end
+    always_comb begin
+      cand_mid       = cand_q[queue];
+      cand_state_mid = cand_state_q[queue];
+      succ_mid       = succ_q[queue];
+      succ_state_mid = succ_state_q[queue];
+      last_d         = last_q[queue];
+      none_mid       = cand_state_q[queue] == SLOT_EMPTY;
+      one_mid        = (cand_state_q[queue] != SLOT_EMPTY) && !follow_q[queue];
+      two_mid        = follow_q[queue];
+      // The walk runs newest first, so the rewound entry is the one just
+      // before the candidate, which moves down to the successor
+      if (do_rewind) begin
+        cand_mid       = rewind_i.entry;
+        cand_state_mid = SLOT_FULL;
+        succ_mid       = cand_q[queue];
+        succ_state_mid = cand_state_q[queue];
+        none_mid       = 1'b0;
+        one_mid        = cand_state_q[queue] == SLOT_EMPTY;
+        two_mid        = cand_state_q[queue] != SLOT_EMPTY;
+      end else if (do_issue) begin
+        last_d         = cand_q[queue].idx;
+        cand_mid       = succ_q[queue];
+        cand_state_mid = succ_state_q[queue];
+        succ_state_mid = issue_fetch[queue] ? SLOT_FETCH : SLOT_EMPTY;
+        none_mid       = !follow_q[queue];
+        one_mid        = follow_q[queue] && !more_q[queue];
+        two_mid        = more_q[queue];
       end
     end
 
+    // ------------------------------------------------------------------------
+    // Answer, enqueue bypass and barrier refresh
+    // ------------------------------------------------------------------------
+    logic        take_cand;
+    logic        take_succ;
+    logic        refresh;
+    qm_entry_t   cand_d;
+    slot_state_e cand_state_d;
+    qm_entry_t   succ_d;
+    slot_state_e succ_state_d;
+
+    assign take_cand = do_answer && (cand_state_mid == SLOT_FETCH) && (last_d == rsp_addr_q);
+    assign take_succ = do_answer && (succ_state_mid == SLOT_FETCH)
+                    && (cand_mid.idx == rsp_addr_q);
+
+    // A waiting candidate whose barrier is met takes the retired count as its
+    // barrier, so that it stays met however many posted requests pass it
+    assign refresh = (CLS != int'(CLASS_P)) && (cand_state_q[queue] == SLOT_FULL)
+                  && !do_rewind && !do_issue
+                  && !barrier_unmet(cand_q[queue].barrier, ret_cnt_i[SRC][VC],
+                                    enq_cnt_i[SRC][VC]);
+
+    always_comb begin
+      cand_d       = cand_mid;
+      cand_state_d = cand_state_mid;
+      succ_d       = succ_mid;
+      succ_state_d = succ_state_mid;
+
+      // The successor is fetched once the candidate is filled
+      if (take_cand) begin
+        cand_d       = fetch_data_i;
+        cand_state_d = SLOT_FULL;
+        if ((succ_state_mid == SLOT_EMPTY) && two_mid) begin
+          succ_state_d = SLOT_FETCH;
+        end
+      end
+      if (take_succ) begin
+        succ_d       = fetch_data_i;
+        succ_state_d = SLOT_FULL;
+      end
+
+      if (do_enq && none_mid) begin
+        cand_d       = enq_entry[SRC];
+        cand_state_d = SLOT_FULL;
+      end else if (do_enq && one_mid) begin
+        succ_d       = enq_entry[SRC];
+        succ_state_d = SLOT_FULL;
+      end
+
+      if (refresh) begin
+        cand_d.barrier = ret_cnt_i[SRC][VC];
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    logic [QCOUNT_W-1:0] count_d;
+    logic [ISSUED_W-1:0] issued_d;
+    logic [QCOUNT_W-1:0] unissued_d;
+
+    assign count_d    = count_q[queue] + QCOUNT_W'(do_enq) - QCOUNT_W'(do_retire);
+    assign issued_d   = issued_q[queue] + ISSUED_W'(do_issue) - ISSUED_W'(do_retire)
+                      - ISSUED_W'(do_rewind);
+    assign unissued_d = count_d - QCOUNT_W'(issued_d);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[queue]      <= '0;
+        issued_q[queue]     <= '0;
+        tail_q[queue]       <= '0;
+        last_q[queue]       <= '0;
+        cand_q[queue]       <= '0;
+        cand_state_q[queue] <= SLOT_EMPTY;
+        succ_q[queue]       <= '0;
+        succ_state_q[queue] <= SLOT_EMPTY;
+        follow_q[queue]     <= 1'b0;
+        more_q[queue]       <= 1'b0;
+      end else begin
+        count_q[queue]      <= count_d;
+        issued_q[queue]     <= issued_d;
+        follow_q[queue]     <= unissued_d > QCOUNT_W'(1);
+        more_q[queue]       <= unissued_d > QCOUNT_W'(2);
+        if (do_enq) begin
+          tail_q[queue] <= enq_entry[SRC].idx;
+        end
+        last_q[queue]       <= last_d;
+        cand_q[queue]       <= cand_d;
+        cand_state_q[queue] <= cand_state_d;
+        succ_q[queue]       <= succ_d;
+        succ_state_q[queue] <= succ_state_d;
+      end
+    end
+
+    // ------------------------------------------------------------------------
     // Broadcast fence
+    // ------------------------------------------------------------------------
     logic fence_open;
 
     if ((ENGINE != UPSTREAM_PORT) && (ENGINE < NUM_PORTS) && (queue == FENCE_QUEUE))
     begin : g_fence
-      order_cnt_t next_tag;
-      logic       fence_open_q;
-
-      // Tag of the candidate of the next cycle, in the priority of the update above
-      always_comb begin
-        next_tag = cand_q[queue].barrier;
-        if (do_rewind) begin
-          next_tag = rewind_i.entry.barrier;
-        end else if (do_issue) begin
-          next_tag = enq_entry[SRC].barrier;
-        end else if (do_rsp && (state_q[queue] == CAND_WAIT)) begin
-          next_tag = fetch_data_i.barrier;
-        end else if (do_enq && (state_q[queue] == CAND_NONE)) begin
-          next_tag = enq_entry[SRC].barrier;
-        end
-      end
+      logic fence_open_q;
 
       // The settled count is taken a cycle early, which can only hold the
       // fence a cycle longer, because it never decreases. The tag is judged
@@ -348,7 +421,7 @@ module gsw_qm_queues
         if (!rst_ni) begin
           fence_open_q <= 1'b0;
         end else begin
-          fence_open_q <= !barrier_unmet(next_tag, fence_cnt_i, bcast_cnt_i);
+          fence_open_q <= !barrier_unmet(cand_d.barrier, fence_cnt_i, bcast_cnt_i);
         end
       end
 
@@ -356,28 +429,101 @@ module gsw_qm_queues
 
       `GSW_ASSERT(fence_open_at_issue, !do_issue || fence_open_q)
       `GSW_ASSERT(fence_stays_open,
-                  fence_open_q && (state_q[queue] == CAND_VALID) && !do_issue && !do_rewind
+                  fence_open_q && (cand_state_q[queue] == SLOT_FULL) && !do_issue && !do_rewind
                   |=> fence_open_q)
-      `GSW_COVER(fence_holds, (state_q[queue] == CAND_VALID) && !fence_open_q)
+      `GSW_COVER(fence_holds, (cand_state_q[queue] == SLOT_FULL) && !fence_open_q)
     end else begin : g_no_fence
       assign fence_open = 1'b1;
     end
 
-    assign cand_o[SRC][(queue / NUM_CLASSES) % NUM_VCS][queue % NUM_CLASSES].valid =
-        (state_q[queue] == CAND_VALID) && fence_open;
-    assign cand_o[SRC][(queue / NUM_CLASSES) % NUM_VCS][queue % NUM_CLASSES].entry =
-        cand_q[queue];
+    assign cand_o[SRC][VC][CLS].valid = (cand_state_q[queue] == SLOT_FULL) && fence_open;
+    assign cand_o[SRC][VC][CLS].entry = cand_q[queue];
 
-    // Occupancy and candidate agree
+    // ------------------------------------------------------------------------
+    // Assertions on the queue state
+    // ------------------------------------------------------------------------
+    logic [QCOUNT_W-1:0] unissued;
+
+    assign unissued = count_q[queue] - QCOUNT_W'(issued_q[queue]);
+
     `GSW_ASSERT(occupancy_in_range,
                 !(do_enq && !do_retire && (count_q[queue] == QCOUNT_W'(HDR_ENTRIES)))
                 && !(do_retire && ((count_q[queue] == '0) || (issued_q[queue] == '0)))
-                && !(do_rewind && (issued_q[queue] == '0))
+                && !(do_rewind && (issued_q[queue] <= ISSUED_W'(do_retire)))
                 && (QCOUNT_W'(issued_q[queue]) <= count_q[queue])
                 && (issued_q[queue] <= ISSUED_W'(MAX_INFLIGHT)))
+    `GSW_ASSERT(unissued_flags,
+                (follow_q[queue] == (unissued > QCOUNT_W'(1)))
+                && (more_q[queue] == (unissued > QCOUNT_W'(2))))
     `GSW_ASSERT(candidate_matches_count,
-                (count_q[queue] > QCOUNT_W'(issued_q[queue])) == (state_q[queue] != CAND_NONE))
-    `GSW_ASSERT(issue_only_valid, !do_issue || ((state_q[queue] == CAND_VALID) && !do_rewind))
+                (unissued != '0) == (cand_state_q[queue] != SLOT_EMPTY))
+    `GSW_ASSERT(successor_matches_count,
+                ((succ_state_q[queue] == SLOT_EMPTY) || follow_q[queue])
+                && !((cand_state_q[queue] == SLOT_FULL) && follow_q[queue]
+                     && (succ_state_q[queue] == SLOT_EMPTY)))
+    `GSW_ASSERT(one_answer_awaited,
+                (succ_state_q[queue] != SLOT_FETCH) || (cand_state_q[queue] == SLOT_FULL))
+    `GSW_ASSERT(issue_only_full,
+                !do_issue || ((cand_state_q[queue] == SLOT_FULL) && !do_rewind))
+    `GSW_ASSERT(enqueue_into_empty_slot,
+                !(do_enq && none_mid && (cand_state_mid != SLOT_EMPTY))
+                && !(do_enq && one_mid && ((succ_state_mid != SLOT_EMPTY) || take_succ)))
+    `GSW_ASSERT(answer_fills_one_slot, !(take_cand && take_succ))
+
+    `GSW_COVER(answer_at_issue, take_cand && do_issue)
+    `GSW_COVER(answer_at_rewind, take_succ && do_rewind)
+    `GSW_COVER(enqueue_at_issue, do_enq && do_issue && one_mid)
+    `GSW_COVER(rewind_of_waiting, do_rewind && (cand_state_q[queue] == SLOT_FETCH))
+
+`ifndef SYNTHESIS
+    // Shadow of the queue in order, from the enqueues and retires alone. The
+    // candidate, the successor, the last issued entry, each rewind and each
+    // answer taken must be the entries at their positions in it.
+    // A refreshed barrier moves down with its candidate on a rewind, so the
+    // barrier is not compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    function automatic logic same_entry(qm_entry_t held, qm_entry_t queued);
+      return (held.idx == queued.idx) && (held.data_credits == queued.data_credits)
+          && (held.relaxed == queued.relaxed) && (held.id_ordered == queued.id_ordered)
+          && (held.order_id == queued.order_id);
+    endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    qm_entry_t shadow_q [HDR_ENTRIES];
+    hdr_idx_t  shadow_head_q;
+    hdr_idx_t  at_cand;
+    hdr_idx_t  at_cand_mid;
+
+    assign at_cand     = shadow_head_q + HDR_IDX_W'(issued_q[queue]);
+    assign at_cand_mid = at_cand + HDR_IDX_W'(do_issue) - HDR_IDX_W'(do_rewind);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shadow_head_q <= '0;
+      end else begin
+        if (do_enq) begin
+          shadow_q[shadow_head_q + HDR_IDX_W'(count_q[queue])] <= enq_entry[SRC];
+        end
+        if (do_retire) begin
+          shadow_head_q <= shadow_head_q + 1'b1;
+        end
+      end
+    end
+
+    `GSW_ASSERT(candidate_in_order,
+                (cand_state_q[queue] != SLOT_FULL) || same_entry(cand_q[queue], shadow_q[at_cand]))
+    `GSW_ASSERT(successor_follows_link,
+                (succ_state_q[queue] != SLOT_FULL)
+                || same_entry(succ_q[queue], shadow_q[at_cand + 1'b1]))
+    `GSW_ASSERT(fetch_after_last_issued,
+                (cand_state_q[queue] != SLOT_FETCH)
+                || ((issued_q[queue] != '0) && (last_q[queue] == shadow_q[at_cand - 1'b1].idx)))
+    `GSW_ASSERT(rewind_newest_issued,
+                !do_rewind || (rewind_i.entry.idx == shadow_q[at_cand - 1'b1].idx))
+    `GSW_ASSERT(answer_matches_named_entry,
+                !(take_cand && (fetch_data_i != shadow_q[at_cand_mid]))
+                && !(take_succ && (fetch_data_i != shadow_q[at_cand_mid + 1'b1])))
+`endif
   end
 
   always_comb begin
