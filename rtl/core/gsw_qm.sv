@@ -1,5 +1,5 @@
 // ============================================================================
-// gsw_qm.sv : queue manager and ingress end status
+// gsw_qm.sv : queue manager of the buffer-and-queue slice
 // ============================================================================
 
 `include "gsw_assert.svh"
@@ -117,42 +117,15 @@ module gsw_qm
   );
 
   // --------------------------------------------------------------------------
-  // Ingress end status per header entry
+  // Ingress end status
   // --------------------------------------------------------------------------
-  // An entry is cleared by its enqueue, so a fin must not precede its enqueue.
-  logic [NUM_PORTS-1:0][HDR_ENTRIES-1:0] fin_done_q;
-  logic [NUM_PORTS-1:0][HDR_ENTRIES-1:0] fin_bad_q;
-
-  for (genvar part = 0; part < NUM_PORTS; part++) begin : g_fin
-    logic [HDR_ENTRIES-1:0] set_mask;
-    logic [HDR_ENTRIES-1:0] clear_mask;
-    logic [HDR_ENTRIES-1:0] bad_value;
-
-    assign set_mask   = fin_i[part].valid ? (HDR_ENTRIES'(1) << fin_i[part].idx) : '0;
-    assign clear_mask = enq_i[part].valid ? (HDR_ENTRIES'(1) << enq_i[part].idx) : '0;
-    assign bad_value  = (fin_i[part].status != END_GOOD) ? set_mask : '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        fin_done_q[part] <= '0;
-        fin_bad_q[part]  <= '0;
-      end else begin
-        fin_done_q[part] <= (fin_done_q[part] & ~clear_mask) | set_mask;
-        fin_bad_q[part]  <= (fin_bad_q[part] & ~(clear_mask | set_mask)) | bad_value;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fin_state_o <= '0;
-    end else begin
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        fin_state_o[engine].done <= fin_query_i[engine].valid
-                                 && fin_done_q[fin_query_i[engine].src][fin_query_i[engine].idx];
-        fin_state_o[engine].bad  <= fin_bad_q[fin_query_i[engine].src][fin_query_i[engine].idx];
-      end
-    end
-  end
+  gsw_qm_fin u_fin (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .enq_i      (enq_i),
+    .fin_i      (fin_i),
+    .fin_query_i(fin_query_i),
+    .fin_state_o(fin_state_o)
+  );
 
 endmodule
