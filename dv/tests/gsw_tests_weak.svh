@@ -236,11 +236,11 @@ task automatic test_egress_short_list();
 
   foreach (cuts[index]) begin
     for (int attempt = 0; attempt < 6; attempt++) begin
-      int bad_lcrc;
-      bad_lcrc                                 = attempt % 2;
-      partners[WEAK_SHORT_SOURCE].tlp_beat_gap = 1 + attempt / 2;
+      int     bad_lcrc;
       gsw_tlp first;
       int     frames_before;
+      bad_lcrc                                 = attempt % 2;
+      partners[WEAK_SHORT_SOURCE].tlp_beat_gap = 1 + attempt / 2;
       first                 = make_write(WEAK_SHORT_SOURCE, WEAK_SHORT_TARGET, 128);
       first.tx_truncate_dws = cuts[index];
       if (bad_lcrc != 0) first.tx_bad_lcrc = 1'b1;
