@@ -101,7 +101,6 @@ package gsw_model_pkg;
     bit         egress_drop;
     bit         cut;
     longint     routed_cycle;
-    longint     first_cycle;
     gsw_ref_tlp alternative;
 
     // Link-down at which the TLP may have been in the transmit path of its port, and
@@ -124,7 +123,6 @@ package gsw_model_pkg;
       egress_drop    = 1'b0;
       cut            = 1'b0;
       routed_cycle   = 0;
-      first_cycle    = 0;
       alternative    = null;
       path_group     = -1;
       path_open      = 1'b0;
@@ -761,6 +759,7 @@ package gsw_model_pkg;
     int          errors_logged;
     gsw_ref_tlp  messages[$];
     int          contain_requests[$];
+    int          release_requests[$];
 
     function new();
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -790,6 +789,7 @@ package gsw_model_pkg;
       errors_logged      = 0;
       messages.delete();
       contain_requests.delete();
+      release_requests.delete();
     endfunction
 
     // ------------------------------------------------------------------------
@@ -917,6 +917,7 @@ package gsw_model_pkg;
     function void check_release(int bridge);
       if (bridge != UPSTREAM_PORT && contained[bridge] && !bridges[bridge].dpc_triggered()) begin
         contained[bridge] = 1'b0;
+        release_requests.push_back(bridge);
       end
     endfunction
 
@@ -1525,7 +1526,8 @@ package gsw_model_pkg;
     endfunction
 
     function void add(int port, gsw_ref_tlp expected);
-      expected.dest = port;
+      expected.dest         = port;
+      expected.routed_cycle = now;
       pending[port].push_back(expected);
     endfunction
 
@@ -1616,6 +1618,18 @@ package gsw_model_pkg;
       end
     endfunction
 
+    // Nothing routed to the port before a release request may be sent on the returning
+    // link. The switch's routing instant and its own view of the write are not seen, so
+    // only TLPs owed more than margin cycles before the model's release are held back.
+    function void hold_back(int port, int margin);
+      foreach (pending[port][index]) begin
+        if (pending[port][index].routed_cycle + margin < now) begin
+          pending[port][index].forbidden = 1'b1;
+          pending[port][index].note      = "routed before the release request";
+        end
+      end
+    endfunction
+
     // TLPs that were dropped at a port because it was not in DL_Active, by the counter
     // that counts them; valid once every owed TLP has arrived. A TLP that was being
     // sent when the link fell is counted apart.
@@ -1697,8 +1711,9 @@ package gsw_model_pkg;
         error($sformatf("port %0d: %s (serial %0d) delivered after serial %0d that the switch sent in its place",
                         port, match.sprint(), match.serial, match.alternative.serial));
       end else if (match.forbidden) begin
-        error($sformatf("port %0d: %s (serial %0d) was queued for or routed to the port while it was not in DL_Active and was still delivered",
-                        port, match.sprint(), match.serial));
+        error($sformatf("port %0d: %s (serial %0d) was delivered although it must have been flushed%s%s",
+                        port, match.sprint(), match.serial, match.note == "" ? "" : ", ",
+                        match.note));
       end
       match.delivered = 1'b1;
       if (match.alternative != null) begin
@@ -1713,11 +1728,15 @@ package gsw_model_pkg;
           earlier = pending[port][i];
           if (earlier.src == match.src && earlier.is_posted() &&
               earlier.ingress_vc == match.ingress_vc && earlier.egress_vc == match.egress_vc &&
-              earlier.serial < match.serial && !earlier.optional &&
-              !may_pass(match, earlier)) begin
-            error($sformatf("port %0d: %s (serial %0d) passed posted %s (serial %0d)", port,
-                            match.sprint(), match.serial, earlier.sprint(), earlier.serial));
-            break;
+              earlier.serial < match.serial && !may_pass(match, earlier)) begin
+            if (earlier.optional) begin
+              earlier.forbidden = 1'b1;
+              earlier.note      = "passed by a later TLP of its stream";
+            end else begin
+              error($sformatf("port %0d: %s (serial %0d) passed posted %s (serial %0d)", port,
+                              match.sprint(), match.serial, earlier.sprint(), earlier.serial));
+              break;
+            end
           end
         end
       end
@@ -1906,17 +1925,14 @@ package gsw_model_pkg;
     // Port states when the TLP now being received started; a TLP may be routed by them
     bit            active_at_start[NUM_PORTS][NUM_PORTS];
 
-    // TLPs routed to a port that was not in DL_Active, judged when the switch's own
-    // port enters DL_Active. The routing instant is not seen, so it is placed between
-    // the first beat at the ports and ROUTE_BOUND cycles after the last, the
-    // zero-load latency of the requirements.
-    localparam int ROUTE_BOUND = 48;
-    gsw_ref_tlp    inactive_routed[NUM_PORTS][$];
-    longint        rx_first_cycle[NUM_PORTS];
+    // Latest routing instant of a TLP after its last beat at the ports (the zero-load
+    // latency of the requirements), and the most by which the model may see a release
+    // write after the switch has taken it
+    localparam int ROUTE_BOUND    = 48;
+    localparam int RELEASE_MARGIN = 16;
 
     // DL state of each port inside the switch, from the testbench probe
     dl_state_e     switch_dl[NUM_PORTS];
-    longint        switch_left_cycle[NUM_PORTS];
     longint        switch_active_cycle[NUM_PORTS];
 
     // Replays seen on the transmit stream. A replay that starts within NAK_REPLAY_WINDOW
@@ -1977,14 +1993,12 @@ package gsw_model_pkg;
         ingress_log[port].delete();
         egress_log[port].delete();
         overflow_headers[port].delete();
-        inactive_routed[port].delete();
         link_down(port);
         disable_since_up[port] = 1'b0;
         contained_cycle[port]  = 0;
         timer_replays[port]    = 0;
         nak_replays[port]      = 0;
         switch_dl[port]           = DL_INACTIVE;
-        switch_left_cycle[port]   = 0;
         switch_active_cycle[port] = -1;
       end
       clear_figures();
@@ -2043,8 +2057,9 @@ package gsw_model_pkg;
             (owed.flushed_epoch < 0 || owed.flushed_epoch == sb.epoch[port])) begin
           owed.path_group = group;
         end
-        if (link_fell) begin
+        if (link_fell && !owed.forbidden) begin
           owed.forbidden = 1'b1;
+          owed.note      = "routed before the LinkUp fall";
         end
         if (i == cut_index) begin
           owed.cut = 1'b1;
@@ -2068,7 +2083,6 @@ package gsw_model_pkg;
       sb.release_port(port);
       if (link_fell) begin
         sb.open_path_drops(port, group);
-        inactive_routed[port].delete();
       end
     endfunction
 
@@ -2139,6 +2153,9 @@ package gsw_model_pkg;
     function void take_model_events();
       while (model.contain_requests.size() != 0) begin
         contain_port(model.contain_requests.pop_front());
+      end
+      while (model.release_requests.size() != 0) begin
+        sb.hold_back(model.release_requests.pop_front(), ROUTE_BOUND + RELEASE_MARGIN);
       end
       while (model.messages.size() != 0) begin
         gsw_ref_tlp message;
@@ -2275,11 +2292,8 @@ package gsw_model_pkg;
           if (!model.port_active[route.dest] || !active_at_start[src][route.dest]) begin
             expected.optional     = 1'b1;
             expected.egress_drop  = 1'b1;
-            expected.routed_cycle = cycle;
-            expected.first_cycle  = rx_first_cycle[src];
             expected.note         = "egress not active";
             owe(route.dest, expected);
-            inactive_routed[route.dest].push_back(expected);
             if (!tlp.is_posted() && !tlp.is_cpl()) begin
               gsw_ref_tlp cpl;
               cpl = model.flush_completion(src, tlp, route.dest);
@@ -2292,6 +2306,7 @@ package gsw_model_pkg;
         end
         ROUTE_CONFIG: begin
           expect_switch_tlp(src, model.config_access(route.bridge, tlp), 1'b0);
+          take_model_events();
         end
         ROUTE_UR: begin
           log_tlp_error(src, UNC_UNSUPPORTED, !tlp.is_posted(), tlp);
@@ -2403,7 +2418,6 @@ package gsw_model_pkg;
         return;
       end
       if (beat.tlp_start) begin
-        rx_first_cycle[port]     = cycle;
         partner_sent_init2[port] = 1'b1;
         note_link_state(port);
         for (int dest = 0; dest < NUM_PORTS; dest++) begin
@@ -2528,25 +2542,11 @@ package gsw_model_pkg;
       end
     endfunction
 
-    // The switch's own port state, sampled with the streams. A TLP routed after the
-    // port had been out of DL_Active for two cycles, and before it entered DL_Active,
-    // must have been flushed.
+    // The switch's own port state, sampled with the streams
     function void switch_state(int port, dl_state_e state);
       if (state == DL_ACTIVE && switch_dl[port] != DL_ACTIVE) begin
         switch_active_cycle[port] = cycle;
-        foreach (inactive_routed[port][index]) begin
-          gsw_ref_tlp routed;
-          routed = inactive_routed[port][index];
-          if (routed.first_cycle >= switch_left_cycle[port] + 2 &&
-              routed.routed_cycle + ROUTE_BOUND <= cycle - 2) begin
-            routed.forbidden = 1'b1;
-          end
-        end
-        inactive_routed[port].delete();
         if (verbose) $display("[MODEL] @%0d port %0d in DL_Active inside the switch", cycle, port);
-      end else if (state != DL_ACTIVE && switch_dl[port] == DL_ACTIVE) begin
-        switch_left_cycle[port] = cycle;
-        inactive_routed[port].delete();
       end
       switch_dl[port] = state;
     endfunction
