@@ -49,8 +49,9 @@ class gsw_phy_ctl;
   // --------------------------------------------------------------------------
   // Once armed, the first TLP start that the model does not take holds ready
   // low. LinkUp then falls for hold_down_cycles, and ready stays low until
-  // hold_after_up cycles after LinkUp rises again. That start must never be
-  // taken on the new link, which is watched for hold_watch cycles.
+  // hold_after_up cycles after LinkUp rises again. That start must be
+  // withdrawn and never offered on the new link, which is watched for
+  // hold_watch cycles.
   bit          hold_ready_arm;
   int unsigned hold_down_cycles = 40;
   int unsigned hold_after_up    = 8;
@@ -80,7 +81,8 @@ class gsw_phy_ctl;
   longint unsigned injected_tx_dllp;
   longint unsigned link_drops;
   longint unsigned ready_holds;
-  longint unsigned old_starts_taken;
+  longint unsigned old_starts_offered;
+  longint unsigned tx_withdrawn;
   longint unsigned retrain_requests;
   bit              link_up;
 

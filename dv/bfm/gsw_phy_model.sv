@@ -33,6 +33,8 @@ module gsw_phy_model
   int unsigned tx_accum;
   int unsigned up_timer;
   bit          up;
+  bit          was_up;
+  int unsigned low_run;
   bit          forward_q;
   bit          retrain_q;
 
@@ -56,6 +58,7 @@ module gsw_phy_model
   hold_phase_e hold_phase;
   int unsigned hold_timer;
   phy_beat_t   held_beat;
+  bit          old_start_seen;
 
   // --------------------------------------------------------------------------
   // Fault injection helpers
@@ -116,6 +119,7 @@ module gsw_phy_model
       tx_in_tlp         = 1'b0;
       tx_stalled_q      = 1'b0;
       retrain_q         = 1'b0;
+      low_run           = 0;
       hold_phase        = HOLD_IDLE;
       link_up_o         <= 1'b0;
       partner_link_up_o <= 1'b0;
@@ -132,7 +136,9 @@ module gsw_phy_model
       reset_seen = 1'b1;
     end else if (ctl != null && reset_seen) begin
 
-      // LinkUp
+      // LinkUp, and how long the switch has seen it low
+      was_up  = up;
+      low_run = was_up ? 0 : low_run + 1;
       if (link_disable_i === 1'b1 || ctl.hold_down || ctl.down_cycles != 0) begin
         if (ctl.down_cycles != 0) ctl.down_cycles--;
         if (up) ctl.link_drops++;
@@ -210,10 +216,27 @@ module gsw_phy_model
       if (tx_in_tlp && phy_tx_i.valid !== 1'b1) begin
         tb_error($sformatf("port %0d: transmit TLP not valid before its end", PORT));
       end
-      // A beat offered while the switch saw LinkUp low may be withdrawn
+      // A beat offered while the switch saw LinkUp low may be withdrawn, and
+      // none is offered from the fourth cycle of LinkUp low
+      if (low_run > 3 && phy_tx_i.valid === 1'b1) begin
+        tb_error($sformatf("port %0d: transmit beat offered in cycle %0d of LinkUp low", PORT,
+                           low_run));
+      end
+      if (tx_stalled_q && !was_up && phy_tx_i.valid !== 1'b1) ctl.tx_withdrawn++;
       if (ctl.check_tx_stable && tx_stalled_q && link_up_o === 1'b1 &&
           phy_tx_i !== tx_stalled_beat) begin
         tb_error($sformatf("port %0d: transmit beat changed while not ready", PORT));
+      end
+
+      // The sequence DW and the first header DWs name the held TLP, which is
+      // never offered again once LinkUp is high
+      if ((hold_phase == HOLD_UP || hold_phase == HOLD_WATCH) && was_up && !old_start_seen &&
+          phy_tx_i.valid === 1'b1 && phy_tx_i.tlp_start === 1'b1 &&
+          phy_tx_i.data[3:0] === held_beat.data[3:0]) begin
+        old_start_seen = 1'b1;
+        ctl.old_starts_offered++;
+        tb_error($sformatf("port %0d: TLP start offered before LinkUp fell offered again after it rose",
+                           PORT));
       end
 
       moved = phy_tx_ready_o && phy_tx_i.valid === 1'b1;
@@ -232,13 +255,6 @@ module gsw_phy_model
         if ($isunknown({beat.tlp_start, beat.tlp_end, beat.end_lane, beat.nullify,
                         beat.dllp_valid})) begin
           tb_error($sformatf("port %0d: transmit beat has unknown framing", PORT));
-        end
-        // The sequence DW and the first header DWs name the held TLP
-        if (beat.tlp_start && hold_phase == HOLD_WATCH && up &&
-            beat.data[3:0] === held_beat.data[3:0]) begin
-          ctl.old_starts_taken++;
-          tb_error($sformatf("port %0d: TLP start offered before LinkUp fell taken after it rose",
-                             PORT));
         end
         if (beat.tlp_start) begin
           tx_corrupt = ctl.picked(1'b1, ctl.tx_tlps) ||
@@ -262,7 +278,8 @@ module gsw_phy_model
         if (spoiled != '0) ctl.injected_tx_dllp++;
         flags[4:1] = spoiled;
       end
-      if (!up) begin
+      // Beats taken while LinkUp is low are discarded
+      if (!up || !was_up) begin
         tx_in_tlp = 1'b0;
         beat      = '0;
         flags     = '0;
@@ -279,8 +296,9 @@ module gsw_phy_model
             ctl.hold_busy      = 1'b1;
             ctl.ready_holds++;
             ctl.link_down(ctl.hold_down_cycles);
-            held_beat  = phy_tx_i;
-            hold_phase = HOLD_DOWN;
+            held_beat      = phy_tx_i;
+            old_start_seen = 1'b0;
+            hold_phase     = HOLD_DOWN;
           end
         end
         HOLD_DOWN: begin

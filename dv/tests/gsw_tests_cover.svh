@@ -263,17 +263,31 @@ endtask
 // DPC release while the flush is in progress
 // ============================================================================
 // Port 3 is contained by a malformed TLP. Long writes from four ports keep
-// reaching it while software releases it: Trigger Status reads 0 at once, the
-// port stays contained and its link held until the writes stop and the buffer
-// slice is empty, and then it relinks and carries traffic.
-bit flooding;
+// reaching it while software releases it. Trigger Status reads 0 at once, and
+// containment ends while the writes still arrive, within the wait bound for
+// the old writes held at the release. The port then relinks and carries
+// traffic.
+localparam int DPC_FLOOD_DWS = 128;
+
+bit     flooding;
+longint dpc_released_at;
+
+task automatic dpc_watch_release(input int port);
+  dpc_released_at = -1;
+  while (link_disable[port] === 1'b1) @(posedge clk);
+  dpc_released_at = cycle;
+endtask
 
 task automatic test_dpc_release_wait();
   localparam int PORT = 3;
   int          sources[4] = '{0, 1, 2, 4};
   logic [31:0] status;
+  logic [31:0] dropped;
   bit          ok;
   longint      start;
+  longint      mark;
+  int          held;
+  int          bound;
 
   bring_up();
   auto_complete_all(1'b1);
@@ -292,7 +306,7 @@ task automatic test_dpc_release_wait();
     while (flooding) begin
       foreach (sources[index]) begin
         if (partners[sources[index]].tx_q.size() < 3) begin
-          partners[sources[index]].send(make_write(sources[index], PORT, 128));
+          partners[sources[index]].send(make_write(sources[index], PORT, DPC_FLOOD_DWS));
         end
       end
       @(posedge clk);
@@ -300,32 +314,39 @@ task automatic test_dpc_release_wait();
   join_none
   wait_cycles(600);
 
+  // Release while the writes go on
+  axi_read(port_reg(PORT, PORT_POSTED_DROP), dropped);
+  fork
+    dpc_watch_release(PORT);
+  join_none
+  start = cycle;
+  mark  = model_env.cycle;
   release_dpc(PORT);
   check_cfg_window(PORT, CFG_DPC_STS);
-  axi_read(port_reg(PORT, 16'h0000), status);
-  if (!status[9]) begin
-    tb_error($sformatf("PORT_STATUS %08h shows no containment while the flush goes on",
-                       status));
+  wait_cycles(ingress_allowance(DPC_FLOOD_DWS));
+  held  = held_posted(PORT, mark + ingress_allowance(DPC_FLOOD_DWS), dropped);
+  bound = ingress_allowance(DPC_FLOOD_DWS) +
+          port_wait_bound(held, $size(sources), DPC_FLOOD_DWS) + 4;
+  while (dpc_released_at < 0 && cycle - start < 40000) @(posedge clk);
+  if (dpc_released_at < 0) begin
+    tb_error($sformatf("port %0d still contained %0d cycles after the release, bound %0d for %0d old writes",
+                       PORT, cycle - start, bound, held));
+  end else begin
+    $display("NOTE  containment of port %0d ended %0d cycles after the release, bound %0d for at most %0d old writes",
+             PORT, dpc_released_at - start, bound, held);
+    if (dpc_released_at - start > bound) begin
+      tb_error($sformatf("port %0d released %0d cycles after the request, bound %0d",
+                         PORT, dpc_released_at - start, bound));
+    end
   end
-  if (link_disable[PORT] !== 1'b1) tb_error("link released while the flush goes on");
-  wait_cycles(400);
   axi_read(port_reg(PORT, 16'h0000), status);
-  if (!status[9]) begin
-    tb_error($sformatf("PORT_STATUS %08h shows no containment while writes still arrive",
-                       status));
-  end
+  if (status[9]) tb_error($sformatf("PORT_STATUS %08h still contained after the release", status));
 
+  // The link returns while the writes still arrive
+  wait_links_active(8'(1 << PORT), 20000, ok);
+  wait_cycles(400);
   flooding = 1'b0;
   settle_errors();
-  start = cycle;
-  axi_read(port_reg(PORT, 16'h0000), status);
-  while (status[9] && cycle - start < 40000) begin
-    wait_cycles(20);
-    axi_read(port_reg(PORT, 16'h0000), status);
-  end
-  $display("NOTE  containment of port %0d ended %0d cycles after the partners went quiet",
-           PORT, cycle - start + 300);
-  if (status[9]) tb_error($sformatf("PORT_STATUS %08h still contained after the flush", status));
   wait_links_active(8'(1 << PORT), 20000, ok);
   for (int index = 0; index < 6; index++) begin
     partners[0].send(make_write(0, PORT, 16));

@@ -28,7 +28,45 @@ task automatic err_cfg_write(input int bridge, input int offset, input logic [31
                              input logic [3:0] strobe);
   axi_write(cfg_window(bridge, offset), data, strobe);
   model_env.model.mgmt_write(bridge, offset / 4, strobe, data);
+  model_env.take_model_events();
 endtask
+
+// ============================================================================
+// Wait of a released or returning port
+// ============================================================================
+// Cycles from a LinkUp fall or a release request until the port no longer
+// waits, for held old TLPs that are posted writes of the given payload from
+// the given number of ingress ports without weights, one port flushed
+function automatic int port_wait_bound(input int held, input int sources, input int payload_dws);
+  int cells;
+  int removal;
+  cells   = (payload_dws + 7) / 8;
+  removal = 16 + 6 * (cells > 4 ? (cells - 4 + 3) / 4 : 0);
+  return 8 + held * sources * removal;
+endfunction
+
+// Cycles from a TLP's routing to the end of its ingress, for one of the
+// given payload at the PHY rate (one beat in two on average)
+function automatic int ingress_allowance(input int payload_dws);
+  return 3 * ((payload_dws + 5 + 7) / 8) + 8;
+endfunction
+
+// Posted TLPs that the model routed to the port by the given cycle and that
+// have not left, less the drops that the port counted before the mark. The
+// count is at least the number of old TLPs still held at the mark.
+function automatic int held_posted(input int port, input longint last_cycle,
+                                   input logic [31:0] dropped);
+  int held;
+  held = 0;
+  foreach (model_env.sb.pending[port][index]) begin
+    if (model_env.sb.pending[port][index].is_posted() &&
+        model_env.sb.pending[port][index].routed_cycle <= last_cycle) begin
+      held++;
+    end
+  end
+  held -= int'(dropped);
+  return held < 0 ? 0 : held;
+endfunction
 
 task automatic check_err_regs(input int bridge);
   foreach (ERR_OFFSETS[index]) begin

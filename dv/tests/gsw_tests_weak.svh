@@ -11,20 +11,22 @@ localparam int WEAK_STREAM_LIMIT  = 20000;
 // Cycles for the transmit path to pass on its 16 beats at the PHY rate
 localparam int WEAK_TX_PATH_DRAIN = 40;
 
-// Bound on the wait of a released or returning port while a stream goes on,
-// in cycles. Zero while the specification states none.
-localparam int WEAK_WAIT_BOUND    = 0;
+// Cycles from the end of a port's wait to link_disable_o falling or to the
+// link control leaving DL_Inactive
+localparam int WEAK_OUTPUT_LAG    = 4;
 
 // Module variables, because a forked process may hold its own copy of a local
 bit weak_streaming;
 bit weak_vc1_to_target;
+longint weak_back_at;
 
 // ============================================================================
 // Transmit start held across a link-down
 // ============================================================================
 // The PHY of port 3 holds ready low from a TLP start it has not taken, drops
-// LinkUp and keeps ready low for a while after LinkUp rises. That start must
-// never be taken on the new link, and traffic to the port flows again.
+// LinkUp and keeps ready low for a while after LinkUp rises. The start must
+// be withdrawn without a take, a TLP of the old link must never be offered on
+// the new one, and traffic to the port flows again.
 task automatic test_tx_start_held();
   int unsigned down_cycles[4] = '{12, 40, 150, 400};
   int unsigned after_up[4]    = '{0, 8, 30, 2};
@@ -37,7 +39,9 @@ task automatic test_tx_start_held();
 
   foreach (down_cycles[round]) begin
     longint unsigned holds;
-    holds                                = phys[WEAK_HELD_PORT].ready_holds;
+    longint unsigned withdrawn;
+    holds                                 = phys[WEAK_HELD_PORT].ready_holds;
+    withdrawn                             = phys[WEAK_HELD_PORT].tx_withdrawn;
     phys[WEAK_HELD_PORT].hold_down_cycles = down_cycles[round];
     phys[WEAK_HELD_PORT].hold_after_up    = after_up[round];
     phys[WEAK_HELD_PORT].hold_ready_arm   = 1'b1;
@@ -66,6 +70,10 @@ task automatic test_tx_start_held();
       @(posedge clk);
       waited++;
     end
+    if (phys[WEAK_HELD_PORT].tx_withdrawn == withdrawn) begin
+      tb_error($sformatf("port %0d: held start not withdrawn while LinkUp was low",
+                         WEAK_HELD_PORT));
+    end
     wait_links_active(8'(1 << WEAK_HELD_PORT), 20000, ok);
     if (!ok) return;
     settle(20000);
@@ -73,9 +81,9 @@ task automatic test_tx_start_held();
              WEAK_HELD_PORT, down_cycles[round], after_up[round]);
   end
 
-  if (phys[WEAK_HELD_PORT].old_starts_taken != 0) begin
-    tb_error($sformatf("port %0d: %0d held starts taken on the new link", WEAK_HELD_PORT,
-                       phys[WEAK_HELD_PORT].old_starts_taken));
+  if (phys[WEAK_HELD_PORT].old_starts_offered != 0) begin
+    tb_error($sformatf("port %0d: %0d held starts offered on the new link", WEAK_HELD_PORT,
+                       phys[WEAK_HELD_PORT].old_starts_offered));
   end
   random_traffic(200, 20);
   model_close(60000);
@@ -276,9 +284,11 @@ endtask
 // ============================================================================
 // One-DW writes stream from port 3 to port 5 and from port 0 to port 4. Each
 // target is contained and released, and later loses LinkUp and gets it back,
-// while its stream goes on. The wait from the release request to the release
-// (link_disable_o falling), and from LinkUp rising to DL_Active inside the
-// switch, is measured against the specification's bound.
+// while its stream goes on. The wait from the release request to
+// link_disable_o falling, and from the fall of LinkUp to the port leaving
+// DL_Inactive, is held to the bound computed for the old TLPs still held at
+// the mark. Only the target's own stream reaches it, so one ingress port
+// feeds it.
 task automatic weak_port_stream(input int source, input int target);
   while (weak_streaming) begin
     if (partners[source].tx_q.size() < 2) partners[source].send(make_write(source, target, 1));
@@ -287,28 +297,29 @@ task automatic weak_port_stream(input int source, input int target);
 endtask
 
 function automatic bit weak_port_back(input int target, input bit on_release);
-  return on_release ? link_disable[target] !== 1'b1 : model_env.switch_dl[target] == DL_ACTIVE;
+  return on_release ? link_disable[target] !== 1'b1 : model_env.switch_dl[target] != DL_INACTIVE;
 endfunction
+
+// Cycle at which the port was back, found by a process that runs beside the
+// test from before the mark
+task automatic weak_watch(input int target, input bit on_release);
+  weak_back_at = -1;
+  while (weak_port_back(target, on_release)) @(posedge clk);
+  while (!weak_port_back(target, on_release)) @(posedge clk);
+  weak_back_at = cycle;
+endtask
 
 // The wait is measured while the stream goes on. A port still held when the
 // limit runs out is an error, and the stream is stopped to see what follows.
-task automatic weak_measure(input string what, input int target, input bit on_release);
-  longint start;
-  bit     back;
-  start = cycle;
-  back  = 1'b0;
-  while (!back && cycle - start < WEAK_STREAM_LIMIT) begin
-    @(posedge clk);
-    back = weak_port_back(target, on_release);
-  end
-  if (back) begin
-    $display("NOTE  port %0d: %s after %0d cycles of the stream", target, what, cycle - start);
-    if (WEAK_WAIT_BOUND == 0) begin
-      tb_error($sformatf("port %0d: the specification states no bound for the wait of %0d cycles",
-                         target, cycle - start));
-    end else if (cycle - start > WEAK_WAIT_BOUND) begin
+task automatic weak_measure(input string what, input int target, input longint start,
+                            input int bound);
+  while (weak_back_at < 0 && cycle - start < WEAK_STREAM_LIMIT) @(posedge clk);
+  if (weak_back_at >= 0) begin
+    $display("NOTE  port %0d: %s after %0d cycles of the stream, bound %0d", target, what,
+             weak_back_at - start, bound);
+    if (weak_back_at - start > bound) begin
       tb_error($sformatf("port %0d: %s after %0d cycles, bound %0d", target, what,
-                         cycle - start, WEAK_WAIT_BOUND));
+                         weak_back_at - start, bound));
     end
     return;
   end
@@ -316,17 +327,19 @@ task automatic weak_measure(input string what, input int target, input bit on_re
                      WEAK_STREAM_LIMIT));
   weak_streaming = 1'b0;
   start          = cycle;
-  while (!back && cycle - start < WEAK_STREAM_LIMIT) begin
-    @(posedge clk);
-    back = weak_port_back(target, on_release);
-  end
+  while (weak_back_at < 0 && cycle - start < WEAK_STREAM_LIMIT) @(posedge clk);
   $display("NOTE  port %0d: %s %0d cycles after the stream stopped%s", target, what,
-           cycle - start, back ? "" : " (not yet)");
+           cycle - start, weak_back_at >= 0 ? "" : " (not yet)");
 endtask
 
 task automatic weak_stream_round(input int source, input int target);
   logic [31:0] status;
+  logic [31:0] dropped;
   longint      start;
+  longint      mark;
+  longint      rise;
+  int          held;
+  int          bound;
   bit          ok;
 
   weak_streaming = 1'b1;
@@ -339,8 +352,18 @@ task automatic weak_stream_round(input int source, input int target);
   send_next(target, bad_length_write(target, 0));
   wait_cycles(600);
   if (!model_env.model.contained[target]) tb_error($sformatf("port %0d not contained", target));
+  axi_read(port_reg(target, PORT_POSTED_DROP), dropped);
+  fork
+    weak_watch(target, 1'b1);
+  join_none
+  start = cycle;
+  mark  = model_env.cycle;
   release_dpc(target);
-  weak_measure("released", target, 1'b1);
+  wait_cycles(ingress_allowance(1));
+  held  = held_posted(target, mark + ingress_allowance(1), dropped);
+  bound = ingress_allowance(1) + port_wait_bound(held, 1, 1) + WEAK_OUTPUT_LAG;
+  $display("NOTE  port %0d: at most %0d old writes held at the release", target, held);
+  weak_measure("released", target, start, bound);
   wait_links_active(8'(1 << target), 20000, ok);
   wait_cycles(300);
 
@@ -353,11 +376,22 @@ task automatic weak_stream_round(input int source, input int target);
       weak_port_stream(source, target);
     join_none
   end
+  axi_read(port_reg(target, PORT_POSTED_DROP), dropped);
+  fork
+    weak_watch(target, 1'b0);
+  join_none
   phys[target].link_down(100);
-  wait_cycles(2);
+  while (link_up[target] !== 1'b0) @(posedge clk);
   start = cycle;
+  mark  = model_env.cycle;
+  wait_cycles(ingress_allowance(1));
+  held = held_posted(target, mark + ingress_allowance(1), dropped);
+  $display("NOTE  port %0d: at most %0d old writes held at the LinkUp fall", target, held);
   while (link_up[target] !== 1'b1 && cycle - start < WEAK_STREAM_LIMIT) @(posedge clk);
-  weak_measure("in DL_Active after LinkUp rose", target, 1'b0);
+  rise  = cycle;
+  bound = ingress_allowance(1) + port_wait_bound(held, 1, 1);
+  if (rise - start > bound) bound = int'(rise - start);
+  weak_measure("out of DL_Inactive after LinkUp fell", target, start, bound + WEAK_OUTPUT_LAG);
 
   weak_streaming = 1'b0;
   wait_links_active(8'(1 << target), 20000, ok);
