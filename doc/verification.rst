@@ -26,7 +26,9 @@ Part                       Function
 PHY model                  Paces receive beats at the x4 Gen4 rate (0.547 beats a cycle),
                            offers transmit ready at the same rate, drives LinkUp, follows
                            ``link_disable_o`` and injects bad LCRC, bad DLLP CRC, nullified
-                           TLPs, framing violations and link-down
+                           TLPs, framing violations and link-down. Discards transmit beats
+                           taken while LinkUp is low and fails a beat offered from the fourth
+                           cycle of LinkUp low
 Link partner               Own data link layer (sequence numbers, LCRC, replay, Ack and Nak),
                            FC init, finite, infinite or worked-example credits, a transmit
                            credit gate and UpdateFC back to the switch
@@ -53,6 +55,16 @@ because no second Nak will come. If the port then does not replay, the TLP is
 never delivered and the scoreboard fails the test. The model accepts a timer
 replay in other cases as well (a lost Ack, for example), and then requires the
 status bit. When the timer expires is checked only by ``dll_limits``.
+
+At a port that is not in DL_Active the scoreboard follows :doc:`interface`
+3.6.5. A TLP routed to the port before its last LinkUp fall or release request
+and still held must be flushed. One routed after that point may be sent or
+flushed, exactly once, and the TLPs that are sent keep the ordering rules, so a
+posted request that a later TLP of its stream has passed must then be flushed.
+The model routes a TLP at its last beat on the link. The switch may route it up
+to 48 cycles later and may act on a management write up to 16 cycles before the
+model hears of it, so a release holds back only the TLPs routed more than 64
+cycles before the model sees it.
 
 A test ends with the line ``RESULT: PASS name`` or ``RESULT: FAIL name``, and a
 target test also prints a ``FIGURE:`` line with its measured value.
@@ -210,14 +222,40 @@ msi_busy                   MSIs of four bridges fill the message queue, and a fi
                            falls and rises while its MSI is held. The Pending Bit is set and both
                            MSIs leave in order
 acs_redirect_both          P2P Request and Completion Redirect together on one bridge, then cleared
-dpc_release_wait           DPC release while writes still reach the contained port. Trigger Status
-                           reads 0, the port stays contained until the flush ends, then relinks
+dpc_release_wait           DPC release while 512-byte writes from four ports still reach the
+                           contained port. Trigger Status reads 0, and containment ends while the
+                           writes go on, within the wait bound of :doc:`interface` 3.7 for the old
+                           writes held at the release. The port then relinks and carries traffic
 axi_stall                  BREADY and RREADY held back by the manager, reads after writes, SLVERR
 bcast_settle_full          Broadcasts behind a port short of posted credits, each first received
                            with a bad LCRC, so settle entries and copy queues fill. Copies leave
                            in fence order once credits return
 rx_framing                 A DLLP slot marked on TLP lanes and a TLP started inside an open TLP,
                            each a Receiver Error, with the TLPs delivered
+stream_1dw                 One-DW writes from port 0 to port 1 with the transmit queue never
+                           empty, so the egress shows the issue rate of one queue
+fanout_64b                 64-byte writes from port 0 to ports 1 to 7, each holding one posted
+                           header credit until all seven raise their limits in one cycle. The
+                           issue rate of every port is measured over a backlog that needs a fetch
+                           for each issue
+credit_example_sources     One-DW reads from the seven drives to a host that advertises 0x66
+                           non-posted header credits. Request 102 leaves and request 103 waits
+                           for the UpdateFC
+tx_start_held              The PHY of port 3 holds ready low from an offered TLP start and drops
+                           LinkUp, four times with different down and hold times. The start is
+                           withdrawn without a take, no TLP of the old link is offered on the new
+                           one, and traffic flows again
+vc_leave_issue             VC1 of bridge 5 disabled and enabled again under traffic on both VCs
+                           from ports 0 to 2. VC0 goes on, nothing leaves on VC1 meanwhile, held
+                           entries leave once VC1 is initialized again, and exactly the two VC1
+                           posted header credits of the partner are used
+egress_short_list          512-byte writes from port 1 that end early, nullified or with a bad
+                           LCRC, each with a write behind it, cut through to port 4. No DW past the
+                           written count carries data, and each write is delivered once
+empty_port_stream          One-DW writes stream to ports 5 and 4 while each is contained and
+                           released, and later loses LinkUp. The release and the end of the wait
+                           after the fall are held to the bound of :doc:`interface` 3.7 for the
+                           old writes still held
 ========================== ===========================================================================
 
 Every test from ``order_wrap_read`` to ``qm_contain_sweep`` ends with a probe
@@ -231,7 +269,10 @@ credit gate is seen.
 
 The data link layers and the shared buffer, the hardest units, have
 testbenches of their own in ``dv/unit/dll`` and ``dv/unit/buf``, each with a
-README that maps its tests to the cases it covers. The bus-functional models
+README that maps its tests to the cases it covers. Among them,
+``rw_every_cycle`` of the buffer writes a cell from each of eight sources every
+cycle while the eight read engines re-read held cells on eight distinct banks,
+and no write may wait and no read be refused. The bus-functional models
 are checked back to back by ``dv/bfm/tb_bfm_loop.sv``.
 
 5.4 Root-Complex Test
