@@ -851,8 +851,10 @@ A ``gsw_ram_1r1w`` over 4,096 bits is built from two copies of single-port
 macros. A write goes to the copy that the read of the same cycle leaves idle,
 and a table of one register an address records which copy holds the newest
 word. The table is read in the cycle of the read, so the read latency stays one
-cycle. The macro is the one that stores the fewest spare bits, and a tie goes to
-the wider macro. The table below gives the macros of each such RAM at full size.
+cycle. The reset of the wrapper (``rst_ni``) points every address of the table
+at the first copy. The macro is the one that stores the fewest spare bits, and
+a tie goes to the wider macro. The table below gives the macros of each such
+RAM at full size.
 
 ========================= ================ ================== ====== ==========
 RAM                       Organisation     Macro              Macros Area (um2)

@@ -232,6 +232,7 @@ module gsw_buf_acct
         .WIDTH(ACCT_W)
       ) u_ram (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (tlp_end_i[part].valid),
         .wr_addr_i(tlp_end_i[part].idx),
         .wr_data_i(end_rec),
@@ -246,6 +247,7 @@ module gsw_buf_acct
           .WIDTH($bits(group_t))
         ) u_list (
           .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
           .wr_en_i  (list_wr_i[part].valid && list_wr_i[part].group == GROUP_IDX_W'(group)),
           .wr_addr_i(list_wr_i[part].idx),
           .wr_data_i(list_wr_i[part].cells),

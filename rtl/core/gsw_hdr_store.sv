@@ -106,6 +106,7 @@ module gsw_hdr_store
       .WIDTH(ENTRY_W)
     ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (hdr_wr_i[part].valid),
       .wr_addr_i(hdr_wr_i[part].idx),
       .wr_data_i(wr_entry),

@@ -337,6 +337,7 @@ module gsw_int_drain
     .WIDTH(COUNTS_W)
   ) u_counts (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (bcast_store),
     .wr_addr_i(up_enq_i.idx),
     .wr_data_i(store_counts),

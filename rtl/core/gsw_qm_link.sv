@@ -71,6 +71,7 @@ module gsw_qm_link
       .WIDTH(QM_ENTRY_W)
     ) u_link_store (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (part_wr.valid),
       .wr_addr_i(part_wr.addr),
       .wr_data_i(part_wr.next),

@@ -8,6 +8,10 @@ module gsw_ram_1r1w #(
   localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk_i,
+  // The behavioural array has no control state to reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic              rst_ni,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic              wr_en_i,
   input  logic [ADDR_W-1:0] wr_addr_i,
   input  logic [WIDTH-1:0]  wr_data_i,
@@ -114,8 +118,13 @@ module gsw_ram_1r1w #(
     assign rd_copy = newest_q[rd_addr_i];
     assign wr_copy = rd_en_i && !rd_copy;
 
-    always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
+    // Reset points every address at copy 0. Without it a read of an address
+    // never written leaves the copy unknown, and a write in the same cycle
+    // then enables both copies.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        newest_q <= '0;
+      end else if (wr_en_i) begin
         newest_q[wr_addr_i] <= wr_copy;
       end
     end

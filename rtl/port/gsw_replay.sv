@@ -207,6 +207,7 @@ module gsw_replay
     .WIDTH(PTR_W)
   ) u_index (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (commit),
     .wr_addr_i(wr_seq_i[INDEX_W-1:0]),
     .wr_data_i(wr_ptr_d),

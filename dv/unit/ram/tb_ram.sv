@@ -24,6 +24,7 @@ module tb_ram;
   // Clock and run control
   // --------------------------------------------------------------------------
   logic  clk = 1'b0;
+  logic  rst_n;
   int    cyc;
   int    errors;
   string test_name;
@@ -68,6 +69,7 @@ module tb_ram;
       .WIDTH(WIDTH)
     ) u_ram (
       .clk_i    (clk),
+      .rst_ni   (rst_n),
       .wr_en_i  (wr_en),
       .wr_addr_i(wr_addr),
       .wr_data_i(wr_data),
@@ -226,7 +228,10 @@ module tb_ram;
     end
 
     // The caller holds the enables low before the first access
-    repeat (4) @(posedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
     case (test_name)
       "ram_random":    mode = MODE_RANDOM;
       "ram_collide":   mode = MODE_COLLIDE;
