@@ -135,8 +135,10 @@ fi
 # ----------------------------------------------------------------------------
 # The testbench list with the top level opened up: the slice's sources give
 # way to its netlist and the macro models, its packages stay for the rest,
-# and the property binds into RTL modules are left out.
+# and the property binds into RTL modules are left out. GSW_GATE_NETLIST
+# tells the testbench that names inside a slice may be gone.
 {
+  echo "+define+GSW_GATE_NETLIST"
   while read -r word rest; do
     if [[ $word == "-F" && $rest == *gsw_top.f ]]; then
       echo "-F $root/rtl/gsw_pkg.f"
