@@ -83,7 +83,8 @@ rename_modules() {
 
 cells=0
 if [[ $slice == gsw_port ]]; then
-  # One netlist for each PORT_ID, chosen by a wrapper of the slice's name
+  # One netlist for each PORT_ID, chosen by a wrapper of the slice's name.
+  # The wrapper copies the ports of the top, which need not come first.
   for id in 0 1 2 3 4 5 6 7; do
     mkdir -p "$out/syn_$id"
     synthesize "$out/syn_$id" "PORT_ID=$id" || fail "no netlist of $slice PORT_ID=$id"
@@ -91,7 +92,7 @@ if [[ $slice == gsw_port ]]; then
     cells=$(( cells + $(awk '$1 == "cells" {print $2}' "$out/syn_$id/figures.txt") ))
   done
   awk '
-    /^module / { header = 1; sub(/^module [^(]*/, "module gsw_port #(parameter int unsigned PORT_ID = 0) ") }
+    /^module gsw_port[ (]/ { header = 1; sub(/^module [^(]*/, "module gsw_port #(parameter int unsigned PORT_ID = 0) ") }
     header { print; if (/\);/) { header = 0; ports = 1 } next }
     ports && ($1 == "input" || $1 == "output" || $1 == "inout") { print; next }
     ports { exit }
