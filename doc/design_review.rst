@@ -140,15 +140,15 @@ the README and the known issues.
 |      | 4,096 broadcasts a write tagged 0 was shown  |           | copied broadcasts enqueued.                  |                                    |
 |      | while the copy before it was still queued.   |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| Q3   | A link store answer in the cycle of an issue | medium    | The answer is matched against the slots as   | not built (issue-prefetch)         |
-|      | or a rewind of its queue had no stated slot, |           | the issue, rewind and enqueue of the same    |                                    |
-|      | so B could be loaded twice and issued twice, |           | cycle leave them, and the issue table has a  |                                    |
-|      | or a rewound head could be replaced by a     |           | row for it.                                  |                                    |
-|      | later entry.                                 |           |                                              |                                    |
+| Q3   | A link store answer in the cycle of an issue | medium    | The answer is matched against the slots as   | the assertions                     |
+|      | or a rewind of its queue had no stated slot, |           | the issue, rewind and enqueue of the same    | answer_matches_named_entry and     |
+|      | so B could be loaded twice and issued twice, |           | cycle leave them, and the issue table has a  | candidate_in_order;                |
+|      | or a rewound head could be replaced by a     |           | row for it.                                  | qm_underrun_rewind; issue-pipeline |
+|      | later entry.                                 |           |                                              | model                              |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| Q4   | A retire and a rewind of one queue in one    | medium    | The rewind uses the count after the retires  | not built (issue-prefetch)         |
-|      | cycle used the count before the retire and   |           | of the same cycle, and issued becomes zero.  |                                    |
-|      | fetched the successor from the tail's        |           |                                              |                                    |
+| Q4   | A retire and a rewind of one queue in one    | medium    | A rewind is made per record, newest first,   | the assertion                      |
+|      | cycle used the count before the retire and   |           | and reads no link. A retire removes the      | rewind_newest_issued;              |
+|      | fetched the successor from the tail's        |           | oldest entry and never the one rewound.      | issue-pipeline model               |
 |      | unwritten link.                              |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | Q5   | With a final issue stage, three picks each   | medium    | A pick is made only while the records in use | assertion no_issue_when_full;      |
@@ -198,9 +198,9 @@ the README and the known issues.
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | C1   | A credit-availability register defined as    | high      | The register holds the Credit Limit minus    | credit_example;                    |
 |      | what is left after every TLP in the check    |           | Credits Consumed minus the TLP in the issue  | credit_example_sources;            |
-|      | and issue stages counted the TLP being       |           | stage. It is updated by limit raises,        | qm_underrun_rewind; the assertion  |
-|      | checked against itself, so with 0x66 NP      |           | entries to the issue stage and give-backs,   | is not yet built                   |
-|      | header credits the 102nd request waited for  |           | and an assertion compares it with the value  |                                    |
+|      | and issue stages counted the TLP being       |           | stage. It is updated by limit raises,        | qm_underrun_rewind; the assertions |
+|      | checked against itself, so with 0x66 NP      |           | entries to the issue stage and give-backs,   | hdr_left_exact and                 |
+|      | header credits the 102nd request waited for  |           | and an assertion compares it with the value  | data_left_exact; formal.fc_gate    |
 |      | an UpdateFC. Charged again at consume, every |           | recomputed from the counters every cycle.    |                                    |
 |      | TLP counted twice, and the give-backs of an  |           |                                              |                                    |
 |      | underrun walk leaked.                        |           |                                              |                                    |
@@ -219,40 +219,41 @@ the README and the known issues.
 |      | and a pipelined accounting or                |           |                                              |                                    |
 |      | live-value-table stage would add four.       |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| C4   | The header entry of a 512-byte cut-through   | high      | An end record per source, keyed by header    | not yet covered (known issue       |
-|      | TLP is read before its ingress is nullified  |           | entry, is consulted whenever the source's    | egress-short-list)                 |
-|      | at cell 12, so a written count stored with   |           | progress no longer names the TLP, and an     |                                    |
-|      | the entry never reaches the engine, and the  |           | assertion checks that no cell past the count |                                    |
-|      | stop again races the end status.             |           | is read.                                     |                                    |
+| C4   | The header entry of a 512-byte cut-through   | high      | An end record per source, keyed by header    | egress_short_list; the assertions  |
+|      | TLP is read before its ingress is nullified  |           | entry, is consulted whenever the source's    | cell_read_written and              |
+|      | at cell 12, so a written count stored with   |           | progress no longer names the TLP, and an     | cell_sent_written. The record      |
+|      | the entry never reaches the engine, and the  |           | assertion checks that no cell past the count | holds the last short TLP of each   |
+|      | stop again races the end status.             |           | is read.                                     | source (known issue                |
+|      |                                              |           |                                              | egress-short-list)                 |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| C5   | An in-order read engine holding an unstarted | high      | On leaving the ready state the engine        | not yet covered (known issue       |
-|      | VC1 record ahead of two VC0 writes stalls    |           | removes that VC's unstarted records as an    | vc-leave-issue)                    |
+| C5   | An in-order read engine holding an unstarted | high      | On leaving the ready state the engine        | vc_leave_issue                     |
+|      | VC1 record ahead of two VC0 writes stalls    |           | removes that VC's unstarted records as an    |                                    |
 |      | both when VC1 is disabled, and the held      |           | underrun walk does and nullifies a started   |                                    |
 |      | record's credits are charged again after VC1 |           | one. Only queued entries are held or         |                                    |
 |      | initialises.                                 |           | flushed.                                     |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| T1   | With the free-row search in two cycles, the  | medium    | The first stage skips the group it chose in  | rw_every_cycle (buffer unit, banks |
-|      | group summary used in cycle t was registered |           | the cycle before unless the summary showed   | 8 to 15 written every cycle for    |
-|      | in t - 1 and does not show the row found by  |           | two or more free rows there (a second        | 192 cycles)                        |
-|      | the second stage in t - 1. When that row was |           | summary bit per group), or the second stage  |                                    |
-|      | the last free one of its group, the first    |           | returns up to two rows a cycle. A found row  |                                    |
-|      | stage picks the group again and the search   |           | stays masked until its take reaches the map. |                                    |
-|      | of t + 1 finds nothing. A bank written every |           |                                              |                                    |
-|      | cycle (reads on banks 0 to 7, writes on 8 to |           |                                              |                                    |
+| T1   | With the free-row search in two cycles, the  | medium    | The first stage loads a window of 32 rows    | rw_every_cycle (buffer unit);      |
+|      | group summary used in cycle t was registered |           | from the registered summary and hands out    | full_buffer; the assertion         |
+|      | in t - 1 and does not show the row found by  |           | one row a cycle to three prefetch slots. The | shows_free_row                     |
+|      | the second stage in t - 1. When that row was |           | next group is loaded in the cycle in which   |                                    |
+|      | the last free one of its group, the first    |           | the window gives its last row, so a group it |                                    |
+|      | stage picks the group again and the search   |           | has emptied is never chosen again, and the   |                                    |
+|      | of t + 1 finds nothing. A bank written every |           | assertion shows_free_row checks that a bank  |                                    |
+|      | cycle (reads on banks 0 to 7, writes on 8 to |           | with a free row shows one.                   |                                    |
 |      | 15) so loses one prefetched row for each     |           |                                              |                                    |
 |      | group it empties, shows none after a few     |           |                                              |                                    |
 |      | groups while it still has free rows, and     |           |                                              |                                    |
 |      | each refused write stays in the FIFO of a    |           |                                              |                                    |
 |      | port that writes every cycle.                |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| T2   | The register changes only on limit raises,   | high      | The register is loaded at FC init from the   | relink_queued;                     |
-|      | entries to the issue stage and give-backs,   |           | initial limit with nothing consumed. A TLP   | link_disable_traffic; no test      |
-|      | but FC init loads a new limit and clears     |           | is subtracted on entry to the issue stage    | brings a link back with a smaller  |
-|      | Credits Consumed. Port 3 has 24 posted       |           | only when its check consumes, that is with   | advertisement                      |
-|      | header credits left (limit 64, 40 consumed)  |           | the flush register clear at the check and    |                                    |
-|      | when its link goes down and the drive        |           | the VC ready. The assertion against the      |                                    |
-|      | returns advertising 16, so the register      |           | recomputed value covers both.                |                                    |
-|      | still shows 24 and 24 writes are sent        |           |                                              |                                    |
+| T2   | The register changes only on limit raises,   | high      | The credits left are reloaded every cycle    | relink_queued;                     |
+|      | entries to the issue stage and give-backs,   |           | from the limit, the next Credits Consumed    | link_disable_traffic; the          |
+|      | but FC init loads a new limit and clears     |           | and the TLP entering the issue stage, and    | assertions hdr_left_exact and      |
+|      | Credits Consumed. Port 3 has 24 posted       |           | they follow the limit while the VC is not    | data_left_exact. No test brings a  |
+|      | header credits left (limit 64, 40 consumed)  |           | ready, so FC init restarts them. A TLP is    | link back with a smaller           |
+|      | when its link goes down and the drive        |           | charged only when its check consumes. The    | advertisement                      |
+|      | returns advertising 16, so the register      |           | assertion against the recomputed value       |                                    |
+|      | still shows 24 and 24 writes are sent        |           | covers both.                                 |                                    |
 |      | against 16 credits, a receiver overflow at   |           |                                              |                                    |
 |      | the drive. If the partner held every credit  |           |                                              |                                    |
 |      | of the old link, the register stays zero and |           |                                              |                                    |
@@ -261,11 +262,11 @@ the README and the known issues.
 |      | without consuming, and subtracting it leaves |           |                                              |                                    |
 |      | the register short.                          |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| T3   | With a second check cycle the register still | high      | The register subtracts a TLP when it leaves  | credit_example_sources             |
-|      | subtracts only the TLP in the issue stage.   |           | the first check cycle, and a TLP dropped in  |                                    |
-|      | In the worked example the register shows 1   |           | the second (freeze, flush change, VC not     |                                    |
-|      | after 101 requests. Request 102 from port 3  |           | ready) gives its credits back in that cycle. |                                    |
-|      | passes the first check cycle in n and is in  |           | With one check cycle this is the rule of C1. |                                    |
+| T3   | With a second check cycle the register still | high      | No second check cycle is built. With one     | credit_example_sources             |
+|      | subtracts only the TLP in the issue stage.   |           | check cycle the register follows C1.         |                                    |
+|      | In the worked example the register shows 1   |           |                                              |                                    |
+|      | after 101 requests. Request 102 from port 3  |           |                                              |                                    |
+|      | passes the first check cycle in n and is in  |           |                                              |                                    |
 |      | the second in n + 1, where request 103 from  |           |                                              |                                    |
 |      | port 5 passes the first on the same value,   |           |                                              |                                    |
 |      | so both are sent and the 103rd exceeds the   |           |                                              |                                    |

@@ -19,11 +19,11 @@ export PNR_CORES ?= 3
 # its eight partitions (96,000, and 48,000 with four) and the data banks with
 # 128 of the 256 bits of a cell (44,000). A unit still past the limit is
 # synthesized and reported, not laid out.
-PNR_PORT_UNITS := gsw_dl_rx gsw_link_ctrl gsw_tl_rx gsw_tl_rx_out gsw_tl_tx gsw_dl_tx
+PNR_PORT_UNITS := gsw_dl_rx gsw_link_ctrl gsw_tl_rx gsw_tl_tx gsw_dl_tx
 PNR_CORE_UNITS := gsw_buf_ing gsw_buf_sched gsw_buf_banks gsw_buf_free \
                   gsw_buf_link gsw_hdr_store gsw_buf_acct gsw_buf_discard \
                   gsw_qm_order gsw_qm_queues gsw_qm_link gsw_qm_fin \
-                  gsw_egr_sched gsw_egr_read gsw_egr_rec gsw_egr_end \
+                  gsw_egr_sched gsw_egr_read gsw_egr_end \
                   gsw_egr_epoch gsw_int_drain
 PNR_UNITS      := $(PNR_PORT_UNITS) $(PNR_CORE_UNITS)
 
