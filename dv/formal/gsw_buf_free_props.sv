@@ -41,71 +41,10 @@ module gsw_buf_free_props
   typedef logic [BANK_ROWS-1:0] row_map_t;
 
   // --------------------------------------------------------------------------
-  // Rows offered and cells held
-  // --------------------------------------------------------------------------
-  // A take writes the row offered in the cycle before, and a held cell is
-  // one taken and not yet returned. A returned cell sits in the return stage
-  // for a cycle and is then young for two more, while it may still be on its
-  // way to a prefetch slot.
-  logic     [NUM_BANKS-1:0]            offered_valid_q;
-  logic     [NUM_BANKS-1:0][ROW_W-1:0] offered_q;
-  row_map_t [NUM_BANKS-1:0]            held_q;
-  row_map_t [NUM_BANKS-1:0]            young_q;
-  row_map_t [NUM_BANKS-1:0]            young_qq;
-  row_map_t [NUM_BANKS-1:0]            returned;
-  row_map_t [NUM_BANKS-1:0]            staged;
-  row_map_t [NUM_BANKS-1:0]            taken;
-
-  always_comb begin
-    returned = '0;
-    staged   = '0;
-    taken    = '0;
-    for (int index = 0; index < NUM_FREE; index++) begin
-      if (free_valid_i[index]) begin
-        returned[free_addr_i[index].bank][free_addr_i[index].row] = 1'b1;
-      end
-      if (ret_valid_i[index]) begin
-        staged[ret_addr_i[index].bank][ret_addr_i[index].row] = 1'b1;
-      end
-    end
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (take_i[bank]) begin
-        taken[bank][offered_q[bank]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offered_valid_q <= '0;
-      offered_q       <= '0;
-      held_q          <= '0;
-      young_q         <= '0;
-      young_qq        <= '0;
-    end else begin
-      offered_valid_q <= row_valid_o;
-      offered_q       <= next_row_o;
-      held_q          <= (held_q & ~returned) | taken;
-      young_q         <= staged;
-      young_qq        <= young_q;
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Interface rules
   // --------------------------------------------------------------------------
-  // Only an offered row is taken, only a held cell is returned, and one cell
-  // is returned at most once a cycle
-  for (genvar bank = BANK_FIRST; bank <= BANK_LAST; bank++) begin : g_take
-    `GSW_FV_ASSUME(take_offered, !take_i[bank] || offered_valid_q[bank])
-  end
-
+  // One cell is returned at most once a cycle
   for (genvar index = 0; index < NUM_FREE; index++) begin : g_free
-    for (genvar bank = BANK_FIRST; bank <= BANK_LAST; bank++) begin : g_bank
-      `GSW_FV_ASSUME(free_held,
-                     !(free_valid_i[index] && (free_addr_i[index].bank == BANK_W'(bank)))
-                     || held_q[bank][free_addr_i[index].row])
-    end
     for (genvar other = index + 1; other < NUM_FREE; other++) begin : g_pair
       `GSW_FV_ASSUME(free_once, !(free_valid_i[index] && free_valid_i[other]
                                   && (free_addr_i[index] == free_addr_i[other])))
@@ -121,6 +60,63 @@ module gsw_buf_free_props
   // the free map, the window or a prefetch slot, so together they are the
   // whole bank.
   for (genvar bank = BANK_FIRST; bank <= BANK_LAST; bank++) begin : g_bank
+    // Rows offered and cells held. A take writes the row offered in the
+    // cycle before, and a held cell is one taken and not yet returned. A
+    // returned cell sits in the return stage for a cycle and is then young
+    // for two more, while it may still be on its way to a prefetch slot.
+    // The state is kept for the watched banks only, so a proof of one bank
+    // leaves the others out of the model.
+    logic             offered_valid_q;
+    logic [ROW_W-1:0] offered_q;
+    row_map_t         held_q;
+    row_map_t         young_q;
+    row_map_t         young_qq;
+    row_map_t         returned;
+    row_map_t         staged;
+    row_map_t         taken;
+
+    always_comb begin
+      returned = '0;
+      staged   = '0;
+      taken    = '0;
+      for (int index = 0; index < NUM_FREE; index++) begin
+        if (free_valid_i[index] && (free_addr_i[index].bank == BANK_W'(bank))) begin
+          returned[free_addr_i[index].row] = 1'b1;
+        end
+        if (ret_valid_i[index] && (ret_addr_i[index].bank == BANK_W'(bank))) begin
+          staged[ret_addr_i[index].row] = 1'b1;
+        end
+      end
+      if (take_i[bank]) begin
+        taken[offered_q] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        offered_valid_q <= 1'b0;
+        offered_q       <= '0;
+        held_q          <= '0;
+        young_q         <= '0;
+        young_qq        <= '0;
+      end else begin
+        offered_valid_q <= row_valid_o[bank];
+        offered_q       <= next_row_o[bank];
+        held_q          <= (held_q & ~returned) | taken;
+        young_q         <= staged;
+        young_qq        <= young_q;
+      end
+    end
+
+    // Only an offered row is taken, and only a held cell is returned
+    `GSW_FV_ASSUME(take_offered, !take_i[bank] || offered_valid_q)
+
+    for (genvar index = 0; index < NUM_FREE; index++) begin : g_free
+      `GSW_FV_ASSUME(free_held,
+                     !(free_valid_i[index] && (free_addr_i[index].bank == BANK_W'(bank)))
+                     || held_q[free_addr_i[index].row])
+    end
+
     row_map_t window_rows;
     row_map_t slot_rows;
     row_map_t left_rows;
@@ -135,9 +131,14 @@ module gsw_buf_free_props
     end
 
     always_comb begin
-      window_rows = row_map_t'(window_i[bank]) << (int'(window_group_i[bank]) * GROUP_ROWS);
-      slot_rows   = '0;
-      apart       = 1'b1;
+      window_rows = '0;
+      for (int group = 0; group < GROUPS; group++) begin
+        if (window_group_i[bank] == GROUP_W'(group)) begin
+          window_rows[group*GROUP_ROWS+:GROUP_ROWS] = window_i[bank];
+        end
+      end
+      slot_rows = '0;
+      apart     = 1'b1;
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (slot_valid_i[bank][slot]) begin
           slot_rows[slot_row_i[bank][slot]] = 1'b1;
@@ -147,7 +148,7 @@ module gsw_buf_free_props
                      && slot_row_i[bank][slot] == slot_row_i[bank][other]);
         end
       end
-      left_rows = (map_i[bank] | window_rows) & ~(young_q[bank] | young_qq[bank]);
+      left_rows = (map_i[bank] | window_rows) & ~(young_q | young_qq);
     end
 
     `GSW_FV_ASSERT(summary_of_map, summary_i[bank] == summary)
@@ -156,23 +157,28 @@ module gsw_buf_free_props
                    window_multi_i[bank] == ((window_i[bank] & (window_i[bank] - 1'b1)) != '0))
     `GSW_FV_ASSERT(slots_in_order, ((slot_valid_i[bank] + 1'b1) & slot_valid_i[bank]) == '0)
     `GSW_FV_ASSERT(slots_apart, apart)
-    `GSW_FV_ASSERT(never_taken_twice, !take_i[bank] || !held_q[bank][offered_q[bank]])
+    `GSW_FV_ASSERT(never_taken_twice, !take_i[bank] || !held_q[offered_q])
     `GSW_FV_ASSERT(offer_is_row,
-                   !offered_valid_q[bank]
-                   || (slot_valid_i[bank][0] && (slot_row_i[bank][0] == offered_q[bank])))
+                   !offered_valid_q
+                   || (slot_valid_i[bank][0] && (slot_row_i[bank][0] == offered_q)))
     `GSW_FV_ASSERT(held_not_free,
-                   (held_q[bank] & (staged[bank] | map_i[bank] | window_rows | slot_rows)) == '0)
-    `GSW_FV_ASSERT(staged_not_free, (staged[bank] & (map_i[bank] | window_rows | slot_rows)) == '0)
+                   (held_q & (staged | map_i[bank] | window_rows | slot_rows)) == '0)
+    `GSW_FV_ASSERT(staged_not_free, (staged & (map_i[bank] | window_rows | slot_rows)) == '0)
     `GSW_FV_ASSERT(window_not_mapped, (window_rows & map_i[bank]) == '0)
     `GSW_FV_ASSERT(slot_not_searched, (slot_rows & (map_i[bank] | window_rows)) == '0)
     `GSW_FV_ASSERT(cells_conserved,
-                   (held_q[bank] | staged[bank] | map_i[bank] | window_rows | slot_rows) == '1)
+                   (held_q | staged | map_i[bank] | window_rows | slot_rows) == '1)
+
+    // A row leaves the return stage into the map and can reach the window
+    // a cycle later, but no slot before it is old
+    `GSW_FV_ASSERT(young_in_map, (young_q & ~map_i[bank]) == '0)
+    `GSW_FV_ASSERT(younger_searched, (young_qq & ~(map_i[bank] | window_rows)) == '0)
 
     // A free row is found again. A row in the map since the cycle before
     // keeps the window filled, and while the map or the window holds a row
     // that is no longer young, the bank offers a row.
     `GSW_FV_ASSERT(window_filled,
-                   window_any_i[bank] || (map_i[bank] & ~young_q[bank]) == '0)
+                   window_any_i[bank] || (map_i[bank] & ~young_q) == '0)
     `GSW_FV_ASSERT(shows_free_row, row_valid_o[bank] || left_rows == '0)
   end
 
