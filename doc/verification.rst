@@ -413,9 +413,11 @@ concurrent assertions, where the interface rules are asserted too.
 ``build/results/formal.txt``. A proof passes only when it is complete, so an
 undecided proof fails.
 
-The proofs are listed below. Every proof is full (it holds in every reachable
-state) and none is bounded. The figure after k-induction is the depth that the
-induction is run to. A proof marked as failing is listed in the known issues.
+The proofs are listed below. Every proof that passes is full (it holds in
+every reachable state) and none is bounded. The figure after k-induction is
+the depth that the induction is run to. An undecided proof fails and is listed
+in the known issues, and it runs with the shorter limit of
+``FORMAL_KNOWN_TIMEOUT`` (600 s) instead of ``FORMAL_TIMEOUT`` (2,400 s).
 
 ===================== ======================== ============================================ ================ ==========
 Proof                 Unit and size            Property                                     Engine           Result
@@ -428,17 +430,22 @@ formal.rr_arb         ``gsw_rr_arb``,          One grant, to a requester, whenev
                                                fifth round
 formal.wrr_arb        ``gsw_wrr_arb``,         As for ``gsw_rr_arb``, with a held request   abc pdr          Full
                       3 inputs, 2-bit weights  granted by its ninth round
-formal.fc_gate        ``gsw_fc_gate``,         No consume passes the Credit Limit, taken    smtbmc yices,    Full
-                      full size                modulo the field. A check passes exactly     k-induction 4
+formal.fc_gate        ``gsw_fc_gate``, full    The credits left equal the limit of the      smtbmc yices,    Full
+                      size                     cycle before minus Credits Consumed minus    k-induction 4
+                                               the TLP in the issue stage. A check passes
+                                               exactly under the modular rule, infinite
+                                               credits never block, and returns of an
+                                               earlier link are ignored
+formal.fc_gate_limit  ``gsw_fc_gate``, full    No consume passes the Credit Limit, taken    smtbmc yices,    Undecided
+                      size                     modulo the field, and a check passes exactly k-induction 4
                                                when the credits are there, counted in wide
                                                arithmetic, also with exactly half the field
-                                               outstanding and with the forwarded consume.
-                                               Infinite credits never block, and returns of
-                                               an earlier link are ignored
-formal.buf_free,      ``gsw_buf_free``, banks  A taken row is never held already. Every     smtbmc bitwuzla, Full
-formal.buf_free_b13   0 and 13 of 512 rows,    cell is in exactly one of the free map, the  k-induction 1
-                      2 return ports           prefetched row, the spare row and the held
-                                               cells, so free plus held is the whole bank
+                                               outstanding
+formal.buf_free,      ``gsw_buf_free``, banks  A taken row is never held already. Every     smtbmc bitwuzla, Undecided
+formal.buf_free_b13   0 and 13 of 512 rows, 2  cell is in exactly one of the return stage,  k-induction 1
+                      return ports             the free map, the window, the prefetch slots
+                                               and the held cells, a returned row is found
+                                               again, and a bank with a free row shows one
 formal.qm_order,      ``gsw_qm_order``, full   While a posted request is outstanding, a     smtbmc yices,    Full
 formal.qm_order_ds,   size, queues (0, 8, VC1) later request or completion of the same      k-induction 1
 formal.qm_order_copy  (5, 2, VC0) and          source, destination and VC never finds its
@@ -487,7 +494,7 @@ in simulation.
 Unit             Rule
 ================ ================================================================================
 ``gsw_fc_gate``  A consume follows a passed check of the same VC, type and size by one cycle, on a
-                 ready VC, and a consume of the checked VC and type is forwarded to the check. The
+                 ready VC, unless the scheduler drops the check (``advance_i`` low). The
                  Credit Limit stays within half the field ahead of Credits Consumed and only moves
                  forward while the VC is up. Infinite credits hold for the life of the link. A
                  return names a TLP consumed on the same link, before the VC's second link-down.
