@@ -166,17 +166,41 @@ module gsw_fc_gate
                   || (data_room <= DATA_CREDIT_W'(DATA_HALF)))
 
       // Credits left equal the limit of the cycle before, minus Credits
-      // Consumed, minus the TLP that entered the issue stage
+      // Consumed, minus the TLP that entered the issue stage. The terms of
+      // the cycle before are kept in reset registers rather than taken with
+      // $past, which would sample the limit while the port is still in reset.
+`ifndef SYNTHESIS
+      hdr_credit_t  hdr_limit_last_q;
+      data_credit_t data_limit_last_q;
+      data_credit_t data_enter_last_q;
+      logic         enter_last_q;
+      logic         armed_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          hdr_limit_last_q  <= '0;
+          data_limit_last_q <= '0;
+          data_enter_last_q <= '0;
+          enter_last_q      <= 1'b0;
+          armed_q           <= 1'b0;
+        end else begin
+          hdr_limit_last_q  <= limit_i.hdr_limit[vc][cls];
+          data_limit_last_q <= limit_i.data_limit[vc][cls];
+          data_enter_last_q <= enter ? DATA_CREDIT_W'(check_data_i) : '0;
+          enter_last_q      <= enter;
+          armed_q           <= 1'b1;
+        end
+      end
+
       `GSW_ASSERT(hdr_left_exact,
-                  hdr_left_q[vc][cls] == hdr_credit_t'($past(limit_i.hdr_limit[vc][cls])
-                                                       - hdr_used_q[vc][cls]
-                                                       - HDR_CREDIT_W'($past(enter))))
+                  !armed_q
+                  || (hdr_left_q[vc][cls] == hdr_limit_last_q - hdr_used_q[vc][cls]
+                                             - HDR_CREDIT_W'(enter_last_q)))
       `GSW_ASSERT(data_left_exact,
-                  data_left_q[vc][cls] == data_credit_t'($past(limit_i.data_limit[vc][cls])
-                                                         - data_used_q[vc][cls]
-                                                         - ($past(enter)
-                                                            ? DATA_CREDIT_W'($past(check_data_i))
-                                                            : '0)))
+                  !armed_q
+                  || (data_left_q[vc][cls] == data_limit_last_q - data_used_q[vc][cls]
+                                              - data_enter_last_q))
+`endif
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
