@@ -97,34 +97,52 @@ at full size and reports the cells of every unit (both outside CI). `make pnr`,
 also outside CI, lays out the port slice and the buffer-and-queue slice unit by
 unit, because both are past 40,000 cells and have no size parameter. The units
 are listed in `syn/pnr.mk`, which also gives the reduced sizes at which the
-free maps, the buffer accounting and the data banks are laid out. The header
-store (41,972 cells) has no size parameter and is laid out at full size. A
+free maps (128 rows a bank), the buffer accounting (three of its eight
+partitions) and the data banks (128 bits of a cell) are laid out. The header
+store (39,166 cells) has no size parameter and is laid out at full size. A
 repeated unit is laid out once. Each unit is laid out, timed at both corners
 and proved equal to its RTL, from one configuration (`syn/pnr/config.mk`) and
-one SDC (`syn/gsw.sdc`), and the measured results below say which passed. The ports of a unit are timed against a virtual clock
-that follows the arrival of the clock at the unit's registers once the tree
-is built, because the neighbouring register sits behind the same tree. A unit
-still past 40,000 cells is synthesized and reported as a failure. The tools
-each step uses, and their versions, are listed in `tools/README.rst`.
+one SDC (`syn/gsw.sdc`), and the measured results below say which passed. A
+unit still past 40,000 cells is synthesized and reported as a failure. The
+one-read one-write RAMs over 4,096 bits are two copies of single-port fakeram
+macros with a table of the copy that holds each newest word (architecture
+1.9). The tools each step uses, and their versions, are listed in
+`tools/README.rst`.
+
+The ports of a unit are timed against the virtual clock `clk_io` of
+`syn/gsw.sdc`, which the SDC creates with no latency, because a latency given
+to a virtual clock without a source is dropped once the clock tree is built.
+The floorplan hook keeps `clk_io` aligned with the tree instead: from clock
+tree synthesis on, every step gives `clk_io` a source latency equal to the
+arrival of `clk_i` at the unit's registers, so a port is timed as if the
+neighbouring register sat behind the same tree. The timing report shows this
+latency as the clock network delay of `clk_io`. In `gsw_hdr_store`
+(`make pnr-gsw_hdr_store`, `pnr_port_paths.rpt`) an input path starts at
+341.0 ps on `clk_io` and ends at a register whose clock arrives at 311.2 ps at
+WC. The latency is taken from the WC tree for both corners, so output hold at
+BC is judged pessimistically and met with hold buffers (known issue
+`port-hold`).
 
 The logic of the slices outside the units is not laid out. `make pnr-glue`
 synthesizes each module that holds units with those units left as empty
-boxes, and counts the cells that remain. They are given below.
+boxes, and counts the cells that remain. They are given below, as counted
+before the link store and the end status of `gsw_qm` became the units
+`gsw_qm_link` and `gsw_qm_fin`. `gsw_qm` has not been counted since.
 
 | Module | Instances | Cells outside its units, each | Units inside |
 |---|---|---|---|
 | `gsw_port` | 8 | 3,047 | `gsw_dl_rx`, `gsw_link_ctrl`, `gsw_tl_rx`, `gsw_tl_tx`, `gsw_dl_tx` |
-| `gsw_core` | 1 | 1,146 | `gsw_buf`, `gsw_qm`, `gsw_egr_sched` (8), `gsw_egr_read` (8), `gsw_int_drain` |
+| `gsw_core` | 1 | 1,150 | `gsw_buf`, `gsw_qm`, `gsw_egr_sched` (8), `gsw_egr_read` (8), `gsw_egr_end`, `gsw_egr_epoch`, `gsw_int_drain` |
 | `gsw_buf` | 1 | 0 | `gsw_buf_ing` (8) and the other seven buffer units |
-| `gsw_qm` | 1 | 45,668, with the 16 register files of the link store | `gsw_qm_order`, `gsw_qm_queues` (9) |
+| `gsw_qm` | 1 | not counted | `gsw_qm_order`, `gsw_qm_queues` (9), `gsw_qm_link`, `gsw_qm_fin` |
 
 `make gate` runs the top-level test mem_write with one slice at a time as its
 synthesized netlist and the other two at RTL. The run starts from X, and a
 checker bound to the top level fails it if a control output of that slice is
 unknown in any cycle after reset (valids, readies, markers, credit limits and
 releases, status, error flags and counter events). The port slice runs as
-eight netlists, one for each `PORT_ID`. The RAM and register-file macros run
-on the models in `dv/gate`. `make pnr` runs `make gate` after the units.
+eight netlists, one for each `PORT_ID`. The RAM macros run on the models in
+`dv/gate`. `make pnr` runs `make gate` after the units.
 
 ## Measured results
 
@@ -133,42 +151,38 @@ that produced it; the targets are the statement of work's.
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
-| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.79% (worst port, worst start) | at least 97% | `make test` (throughput) |
-| Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | 99.97% (worst port, worst start) | none | `make test` (throughput_64b) |
-| Egress beats carrying TLP bytes, 512-byte writes from seven ports to port 3, then to port 0 | 99.55% (worst egress, worst start) | none | `make test` (fanin_512) |
+| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.80% (worst port, worst start) | at least 97% | `make test` (throughput) |
+| Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | not collected on this tree (99.98% from a four-state start on the queue manager before the merge) (worst port, worst start) | none | `make test` (throughput_64b) |
+| Egress beats carrying TLP bytes, 512-byte writes from seven ports to port 3, then to port 0 | 99.55% to port 3 (the part to port 0 not collected on this tree) (worst egress, worst start) | none | `make test` (fanin_512) |
+| Egress beats carrying TLP bytes, one source streaming one-DW posted writes to one destination | 26.12%, one TLP every 7.00 cycles, measured before the successor register was merged; not collected on this tree (worst start) | none | `make test` (stream_1dw) |
+| Egress beats carrying TLP bytes, port 0 sending 64-byte writes to all seven downstream ports at once | 78.46% over a backlog of 17 writes a port, measured before the successor register was merged; not collected on this tree (worst port, worst start) | none | `make test` (fanout_64b) |
 | Zero-load latency, first ingress beat to first egress beat, payloads of 4, 64, 256 and 512 bytes | 36, 40, 45 and 44 cycles; 45 worst (worst start) | at most 48 | `make test` (latency) |
 | Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 99.08% (worst start) | at least 90% | `make test` (lcrc_throughput) |
 | Egress beats carrying TLP bytes with Acks 1 us late | 99.38% (worst start) | at least 97% | `make test` (replay_window) |
-| Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC | the same | `make test` (credit_example) |
+| Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC, also with reads from all seven drives | the same | `make test` (credit_example, credit_example_sources) |
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
-| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +194.7 ps (not run again since the configuration write merge moved into a package) | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +128.9 ps (not run again since the transmit start was tied to DL_Active) | at least 0 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -160.6 ps on 540 endpoints (787,411 cells) | at least 0 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +240.8 ps (79,621 cells) | at least 0 | `make synth-gsw_ctrl` |
+| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +46.6 ps (69,902 cells) | at least 0 | `make synth-gsw_port` |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -328.7 ps on 264 endpoints (941,031 cells) | at least 0 | `make synth-gsw_core` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
-| Issue pipeline model | 32,050 states, no error | no error | `make model` |
-| Planted faults | 30 drawn: 26 killed, 2 proved equivalent, 2 waived, no survivor | every one killed, proved or waived (two waivers at most) | `make mutants` |
-| Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 11 of 11 proved, all full (none bounded) | every proof complete | `make formal` |
-| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | 16 of 18 units routed with no violation, setup and hold met and proved equal to their RTL (14 of them before the ports were timed against the virtual clock); `gsw_hdr_store` fails with 10,382 router violations at best and `gsw_buf_acct` with 6,008 and open nets | every unit | `make pnr-<unit>` |
-| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 541,307 cells), the core slice (793,498) and the control slice (79,612), on the RTL before the last changes to the queue manager, egress and port units | passes | `make gate` |
-| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.6% of lines, 94.2% of branches, 68 of 68 cover points | 90%, 90%, every cover point | `make coverage` |
+| Issue pipeline model, 12-bit counts that wrap, rewinds walked over several cycles | 153,136 states, no error | no error | `make model` |
+| Planted faults | 43 rows: of those whose runs had ended when this was written, every one killed, proved equivalent or waived (faults 1 and 31), except faults 40, 41 and 44 on the new logic, which survive their tests and are listed | every one killed, proved or waived (two waivers at most) | `make mutants` |
+| Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 9 of 12 proved, all full (none bounded); buf_free, buf_free_b13 and fc_gate_limit undecided and listed | every proof complete | `make formal` |
+| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | 8 units routed with no violation, setup and hold met and proved equal to their RTL: `gsw_dl_rx`, `gsw_tl_tx`, `gsw_buf_discard`, `gsw_qm_order` and `gsw_buf_link` on this RTL, and `gsw_hdr_store`, `gsw_buf_acct` and `gsw_int_drain` on the single-port memories before the reset of their copy tables (the accounting also before its pipelining); the other units not laid out on this RTL | every unit | `make pnr-<unit>` |
+| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the core slice (941,031 cells) and the port slice (eight netlists, 560,421 cells) on this RTL; the control slice not run again | passes | `make gate-gsw_core`, `make gate-gsw_port` |
+| Line, branch and cover-point coverage of the RTL over the Verilator runs | not collected on this tree (97.6% of lines, 94.2% of branches and 68 of 68 cover points before this work) | 90%, 90%, every cover point | `make coverage` |
 
 Each top-level test runs from a four-state start and from a random start state,
 and the worst of the two is given. The traffic figures and the worked example
-were measured in the simulator on this tree. `.ci/run` on a clean clone with an
-empty HOME took 46 minutes on eight cores, against the half hour aimed at:
-lint and elaboration of every build, every unit and top-level test in the
-simulator and in Verilator, the top-level tests again from a random start, the
-root-complex test, coverage, the proofs and the planted faults. It counted 434
-passed and 0 failed, with two waived planted faults. The misses above, the known faults and the
-parts not yet built are listed in the known issues.
-`make pnr` was run unit by unit (`make pnr-<unit>`) and `make gate` slice by
-slice, not in one call, and neither has been run again since the queue
-manager, egress and port units last changed. The logic of the slices outside the units is not laid
-out.
+were measured in the simulator on this tree. `.ci/run` on a clean clone with an empty HOME passed lint, elaboration and the proofs as listed, and had passed every unit test and every top-level test that had ended in both simulators, except four runs that reached the 20-minute limit of a run on a machine loaded by other runs (the Verilator runs of hp_slot_events and err_messages, the four-state run of intx_swizzle, and the runs of planted faults 25 and 28), which are listed in the known issues; the run had not ended when this was written, so its count and time are not given.
+`make pnr` was run unit by unit (`make pnr-<unit>`)
+and `make gate` slice by slice, not in one call. The logic of the slices
+outside the units is not laid out.
 
-This tree is not release 1.0. The buffer-and-queue slice misses 450 MHz, two
-units of it do not route clean, and CI takes longer than aimed at, as the known
-issues state.
+This tree is not release 1.0. The buffer-and-queue slice misses 450 MHz, the
+units changed by the timing work are not laid out again, three proofs are
+undecided and three planted faults on the new logic survive their tests, as
+the known issues state.
 
 ## Known issues
 
