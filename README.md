@@ -174,7 +174,7 @@ that produced it; the targets are the statement of work's.
 
 Each top-level test runs from a four-state start and from a random start state,
 and the worst of the two is given. The traffic figures and the worked example
-were measured in the simulator on this tree. `.ci/run` on a clean clone with an empty HOME passed lint, elaboration and the proofs as listed, and had passed every unit test and every top-level test that had ended in both simulators, except four runs that reached the 20-minute limit of a run on a machine loaded by other runs (the Verilator runs of hp_slot_events and err_messages, the four-state run of intx_swizzle, and the runs of planted faults 25 and 28), which are listed in the known issues; the run had not ended when this was written, so its count and time are not given.
+were measured in the simulator on this tree. `.ci/run` on a clean clone with an empty HOME passed lint, elaboration and the proofs as listed, and had passed every unit test and every top-level test that had ended in both simulators, except the runs that reached the 20-minute limit of a run on a machine loaded by other runs (the Verilator runs of hp_slot_events and err_messages, the four-state run of intx_swizzle, and the runs of planted faults 25 and 28), which are listed in the known issues; the run had not ended when this was written, so its count and time are not given.
 `make pnr` was run unit by unit (`make pnr-<unit>`)
 and `make gate` slice by slice, not in one call. The logic of the slices
 outside the units is not laid out.
