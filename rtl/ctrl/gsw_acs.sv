@@ -8,18 +8,15 @@ module gsw_acs
   import gsw_pkg::*;
   import gsw_ctrl_pkg::*;
 (
-  input  logic      clk_i,
-  input  logic      rst_ni,
-  input  logic      hot_reset_i,
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  logic        hot_reset_i,
 
   // Configuration access
-  input  cfg_wr_t   cfg_wr_i,
-  input  cfg_wr_t   mgmt_wr_i,
-  input  cfg_addr_t cfg_rd_addr_i,
-  input  cfg_addr_t mgmt_rd_addr_i,
-  output cap_rd_t   rd_o,
+  input  cfg_access_t access_i,
+  output cap_rd_t     rd_o,
 
-  output acs_ctl_t  acs_o
+  output acs_ctl_t    acs_o
 );
 
   // V, B, R, C and U supported, no egress control
@@ -47,8 +44,8 @@ module gsw_acs
     endcase
   endfunction
 
-  assign rd_o.cfg  = read_dw(cfg_rd_addr_i, cap_ctl_dw);
-  assign rd_o.mgmt = read_dw(mgmt_rd_addr_i, cap_ctl_dw);
+  assign rd_o.cfg  = read_dw(access_i.cfg_rd_addr, cap_ctl_dw);
+  assign rd_o.mgmt = read_dw(access_i.mgmt_rd_addr, cap_ctl_dw);
 
   // --------------------------------------------------------------------------
   // Writes
@@ -58,7 +55,7 @@ module gsw_acs
   logic [31:0] new_cap_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign new_cap_ctl = write_dw(cap_ctl_dw, CFG_ACS_CAP_CTL, cfg_wr_i, mgmt_wr_i);
+  assign new_cap_ctl = write_dw(cap_ctl_dw, CFG_ACS_CAP_CTL, access_i);
 
   always_comb begin
     ctl_d.src_valid    = new_cap_ctl[CTL_SHIFT + 0];

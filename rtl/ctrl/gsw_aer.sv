@@ -17,10 +17,7 @@ module gsw_aer
   input  logic        hot_reset_i,
 
   // Configuration access
-  input  cfg_wr_t     cfg_wr_i,
-  input  cfg_wr_t     mgmt_wr_i,
-  input  cfg_addr_t   cfg_rd_addr_i,
-  input  cfg_addr_t   mgmt_rd_addr_i,
+  input  cfg_access_t access_i,
   output cap_rd_t     rd_o,
 
   // Events
@@ -180,21 +177,19 @@ module gsw_aer
     endcase
   endfunction
 
-  assign rd_o.cfg  = read_dw(cfg_rd_addr_i, regs_q);
-  assign rd_o.mgmt = read_dw(mgmt_rd_addr_i, regs_q);
+  assign rd_o.cfg  = read_dw(access_i.cfg_rd_addr, regs_q);
+  assign rd_o.mgmt = read_dw(access_i.mgmt_rd_addr, regs_q);
 
   // --------------------------------------------------------------------------
   // Writes
   // --------------------------------------------------------------------------
   // Writes to a bridge held in reset are lost, sticky fields included
-  cfg_wr_t cfg_wr;
-  cfg_wr_t mgmt_wr;
+  cfg_access_t access;
 
   always_comb begin
-    cfg_wr        = cfg_wr_i;
-    mgmt_wr       = mgmt_wr_i;
-    cfg_wr.valid  = cfg_wr_i.valid && !hot_reset_i;
-    mgmt_wr.valid = mgmt_wr_i.valid && !hot_reset_i;
+    access               = access_i;
+    access.cfg_wr.valid  = access_i.cfg_wr.valid && !hot_reset_i;
+    access.mgmt_wr.valid = access_i.mgmt_wr.valid && !hot_reset_i;
   end
 
   err_bits_t unc_clear;
@@ -203,11 +198,11 @@ module gsw_aer
   err_bits_t new_unc_severity;
   err_bits_t new_cor_mask;
 
-  assign unc_clear        = ones_written(CFG_AER_UNC_STS, cfg_wr, mgmt_wr) & UNC_IMPLEMENTED;
-  assign cor_clear        = ones_written(CFG_AER_COR_STS, cfg_wr, mgmt_wr) & COR_IMPLEMENTED;
-  assign new_unc_mask     = write_dw(regs_q.unc_mask, CFG_AER_UNC_MASK, cfg_wr, mgmt_wr);
-  assign new_unc_severity = write_dw(regs_q.unc_severity, CFG_AER_UNC_SEV, cfg_wr, mgmt_wr);
-  assign new_cor_mask     = write_dw(regs_q.cor_mask, CFG_AER_COR_MASK, cfg_wr, mgmt_wr);
+  assign unc_clear        = ones_written(CFG_AER_UNC_STS, access) & UNC_IMPLEMENTED;
+  assign cor_clear        = ones_written(CFG_AER_COR_STS, access) & COR_IMPLEMENTED;
+  assign new_unc_mask     = write_dw(regs_q.unc_mask, CFG_AER_UNC_MASK, access);
+  assign new_unc_severity = write_dw(regs_q.unc_severity, CFG_AER_UNC_SEV, access);
+  assign new_cor_mask     = write_dw(regs_q.cor_mask, CFG_AER_COR_MASK, access);
 
   // --------------------------------------------------------------------------
   // Classification

@@ -18,14 +18,9 @@ module gsw_cfg_space
   input  logic          rst_ni,
   input  logic          hot_reset_i,
 
-  // Writes, the management write lands last
-  input  cfg_wr_t       cfg_wr_i,
-  input  cfg_wr_t       mgmt_wr_i,
-
-  // Reads
-  input  cfg_addr_t     cfg_rd_addr_i,
+  // Writes and read addresses, the management write lands last
+  input  cfg_access_t   access_i,
   output logic [31:0]   cfg_rd_data_o,
-  input  cfg_addr_t     mgmt_rd_addr_i,
   output logic [31:0]   mgmt_rd_data_o,
 
   // Capabilities kept in their own units
@@ -174,8 +169,8 @@ module gsw_cfg_space
     endcase
   endfunction
 
-  assign cfg_rd_data_o  = read_dw(cfg_rd_addr_i, image) | cap_rd_i.cfg;
-  assign mgmt_rd_data_o = read_dw(mgmt_rd_addr_i, image) | cap_rd_i.mgmt;
+  assign cfg_rd_data_o  = read_dw(access_i.cfg_rd_addr, image) | cap_rd_i.cfg;
+  assign mgmt_rd_data_o = read_dw(access_i.mgmt_rd_addr, image) | cap_rd_i.mgmt;
 
   // --------------------------------------------------------------------------
   // Writes
@@ -198,19 +193,19 @@ module gsw_cfg_space
   logic [31:0] new_vc1_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign new_cmd           = write_dw(image.cmd, CFG_CMD, cfg_wr_i, mgmt_wr_i);
-  assign new_hdr_type      = write_dw(image.hdr_type, CFG_HDR_TYPE, cfg_wr_i, mgmt_wr_i);
-  assign new_bus           = write_dw(image.bus, CFG_BUS, cfg_wr_i, mgmt_wr_i);
-  assign new_mem           = write_dw(image.mem, CFG_MEM, cfg_wr_i, mgmt_wr_i);
-  assign new_pref          = write_dw(image.pref, CFG_PREF, cfg_wr_i, mgmt_wr_i);
-  assign new_pref_base_hi  = write_dw(image.pref_base_hi, CFG_PREF_BASE_HI, cfg_wr_i, mgmt_wr_i);
-  assign new_pref_limit_hi = write_dw(image.pref_limit_hi, CFG_PREF_LIMIT_HI, cfg_wr_i, mgmt_wr_i);
-  assign new_intr          = write_dw(image.intr, CFG_INTR, cfg_wr_i, mgmt_wr_i);
-  assign new_dev_ctl       = write_dw(image.dev_ctl, CFG_DEV_CTL, cfg_wr_i, mgmt_wr_i);
-  assign new_lnk_ctl       = write_dw(image.lnk_ctl, CFG_LNK_CTL, cfg_wr_i, mgmt_wr_i);
-  assign new_lnk_ctl2      = write_dw(image.lnk_ctl2, CFG_LNK_CTL2, cfg_wr_i, mgmt_wr_i);
-  assign new_vc0_ctl       = write_dw(image.vc0_ctl, CFG_VC0_CTL, cfg_wr_i, mgmt_wr_i);
-  assign new_vc1_ctl       = write_dw(image.vc1_ctl, CFG_VC1_CTL, cfg_wr_i, mgmt_wr_i);
+  assign new_cmd           = write_dw(image.cmd, CFG_CMD, access_i);
+  assign new_hdr_type      = write_dw(image.hdr_type, CFG_HDR_TYPE, access_i);
+  assign new_bus           = write_dw(image.bus, CFG_BUS, access_i);
+  assign new_mem           = write_dw(image.mem, CFG_MEM, access_i);
+  assign new_pref          = write_dw(image.pref, CFG_PREF, access_i);
+  assign new_pref_base_hi  = write_dw(image.pref_base_hi, CFG_PREF_BASE_HI, access_i);
+  assign new_pref_limit_hi = write_dw(image.pref_limit_hi, CFG_PREF_LIMIT_HI, access_i);
+  assign new_intr          = write_dw(image.intr, CFG_INTR, access_i);
+  assign new_dev_ctl       = write_dw(image.dev_ctl, CFG_DEV_CTL, access_i);
+  assign new_lnk_ctl       = write_dw(image.lnk_ctl, CFG_LNK_CTL, access_i);
+  assign new_lnk_ctl2      = write_dw(image.lnk_ctl2, CFG_LNK_CTL2, access_i);
+  assign new_vc0_ctl       = write_dw(image.vc0_ctl, CFG_VC0_CTL, access_i);
+  assign new_vc1_ctl       = write_dw(image.vc1_ctl, CFG_VC1_CTL, access_i);
 
   always_comb begin
     regs_d = regs_q;
@@ -305,8 +300,8 @@ module gsw_cfg_space
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  `GSW_ASSERT_KNOWN(cfg_wr_known, cfg_wr_i.valid)
-  `GSW_ASSERT_KNOWN(mgmt_wr_known, mgmt_wr_i.valid)
+  `GSW_ASSERT_KNOWN(cfg_wr_known, access_i.cfg_wr.valid)
+  `GSW_ASSERT_KNOWN(mgmt_wr_known, access_i.mgmt_wr.valid)
   `GSW_ASSERT_KNOWN(route_known, route_o)
   `GSW_ASSERT(tc0_on_vc0, route_o.vc0_tc_map[0] && !route_o.vc1_tc_map[0])
   `GSW_ASSERT(upstream_never_link_disabled, DOWNSTREAM || !regs_q.link_disable)

@@ -205,9 +205,15 @@ module gsw_ctrl
   // Bridges
   // --------------------------------------------------------------------------
   for (genvar b = 0; b < NUM_PORTS; b++) begin : g_bridge
-    cap_rd_t aer_rd;
-    cap_rd_t msi_rd;
-    cap_rd_t ds_rd;
+    cfg_access_t access;
+    cap_rd_t     aer_rd;
+    cap_rd_t     msi_rd;
+    cap_rd_t     ds_rd;
+
+    assign access.cfg_wr       = engine_wr[b];
+    assign access.mgmt_wr      = mgmt_wr[b];
+    assign access.cfg_rd_addr  = engine_rd_addr;
+    assign access.mgmt_rd_addr = mgmt_rd_addr;
 
     gsw_cfg_space #(
       .BRIDGE(b)
@@ -215,11 +221,8 @@ module gsw_ctrl
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .hot_reset_i    (hot_reset[b]),
-      .cfg_wr_i       (engine_wr[b]),
-      .mgmt_wr_i      (mgmt_wr[b]),
-      .cfg_rd_addr_i  (engine_rd_addr),
+      .access_i       (access),
       .cfg_rd_data_o  (engine_rd_data[b]),
-      .mgmt_rd_addr_i (mgmt_rd_addr),
       .mgmt_rd_data_o (mgmt_rd_data[b]),
       .cap_rd_i       (cap_rd[b]),
       .port_status_i  (port_status_i[b]),
@@ -236,10 +239,7 @@ module gsw_ctrl
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .hot_reset_i     (hot_reset[b]),
-      .cfg_wr_i        (engine_wr[b]),
-      .mgmt_wr_i       (mgmt_wr[b]),
-      .cfg_rd_addr_i   (engine_rd_addr),
-      .mgmt_rd_addr_i  (mgmt_rd_addr),
+      .access_i        (access),
       .rd_o            (aer_rd),
       .port_err_i      (port_err_i[b]),
       .dpc_cor_i       (dpc_err_cor[b]),
@@ -257,10 +257,7 @@ module gsw_ctrl
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .hot_reset_i   (hot_reset[b]),
-      .cfg_wr_i      (engine_wr[b]),
-      .mgmt_wr_i     (mgmt_wr[b]),
-      .cfg_rd_addr_i (engine_rd_addr),
-      .mgmt_rd_addr_i(mgmt_rd_addr),
+      .access_i      (access),
       .rd_o          (msi_rd),
       .ctl_i         (bridge_ctl[b]),
       .irq_i         (irq[b]),
@@ -290,10 +287,7 @@ module gsw_ctrl
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .hot_reset_i   (hot_reset[b]),
-        .cfg_wr_i      (engine_wr[b]),
-        .mgmt_wr_i     (mgmt_wr[b]),
-        .cfg_rd_addr_i (engine_rd_addr),
-        .mgmt_rd_addr_i(mgmt_rd_addr),
+        .access_i      (access),
         .rd_o          (acs_rd),
         .acs_o         (acs[b])
       );
@@ -304,10 +298,7 @@ module gsw_ctrl
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .hot_reset_i     (hot_reset[b]),
-        .cfg_wr_i        (engine_wr[b]),
-        .mgmt_wr_i       (mgmt_wr[b]),
-        .cfg_rd_addr_i   (engine_rd_addr),
-        .mgmt_rd_addr_i  (mgmt_rd_addr),
+        .access_i        (access),
         .rd_o            (dpc_rd),
         .uncor_fatal_i   (uncor_fatal[b]),
         .uncor_nonfatal_i(uncor_nonfatal[b]),
@@ -331,10 +322,7 @@ module gsw_ctrl
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .hot_reset_i   (hot_reset[b]),
-        .cfg_wr_i      (engine_wr[b]),
-        .mgmt_wr_i     (mgmt_wr[b]),
-        .cfg_rd_addr_i (engine_rd_addr),
-        .mgmt_rd_addr_i(mgmt_rd_addr),
+        .access_i      (access),
         .rd_o          (slot_rd),
         .presence_i    (presence[b-1]),
         .attn_button_i (attn_button[b-1]),

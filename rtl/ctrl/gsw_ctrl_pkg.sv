@@ -96,6 +96,14 @@ package gsw_ctrl_pkg;
     logic [31:0] data;
   } cfg_wr_t;
 
+  // Both writes of a cycle and both read addresses, as every bridge unit sees them
+  typedef struct packed {
+    cfg_wr_t   cfg_wr;
+    cfg_wr_t   mgmt_wr;
+    cfg_addr_t cfg_rd_addr;
+    cfg_addr_t mgmt_rd_addr;
+  } cfg_access_t;
+
   // Read data of a capability outside the base image, zero off its addresses
   typedef struct packed {
     logic [31:0] cfg;
@@ -326,28 +334,28 @@ package gsw_ctrl_pkg;
     return result;
   endfunction
 
-  // Both writes of a cycle merged in order into the image of one register
+  // One write merged into the image of one register when it names it
+  function automatic logic [31:0] write_one(input logic [31:0] current,
+                                            input cfg_addr_t   addr,
+                                            input cfg_wr_t     wr);
+    return (wr.valid && wr.addr == addr) ? merge_bytes(current, wr.be, wr.data) : current;
+  endfunction
+
+  // Both writes of a cycle merged in order, the management write last. The
+  // read addresses of the bundle are left unused on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [31:0] write_dw(input logic [31:0] current,
                                            input cfg_addr_t   addr,
-                                           input cfg_wr_t     first,
-                                           input cfg_wr_t     last);
-    logic [31:0] value;
-    value = current;
-    if (first.valid && first.addr == addr) begin
-      value = merge_bytes(value, first.be, first.data);
-    end
-    if (last.valid && last.addr == addr) begin
-      value = merge_bytes(value, last.be, last.data);
-    end
-    return value;
+                                           input cfg_access_t access);
+    return write_one(write_one(current, addr, access.cfg_wr), addr, access.mgmt_wr);
   endfunction
 
   // Bits that either write sets, for write-one-to-clear fields
-  function automatic logic [31:0] ones_written(input cfg_addr_t addr,
-                                               input cfg_wr_t   first,
-                                               input cfg_wr_t   last);
-    return write_dw('0, addr, first, '0) | write_dw('0, addr, last, '0);
+  function automatic logic [31:0] ones_written(input cfg_addr_t   addr,
+                                               input cfg_access_t access);
+    return write_one('0, addr, access.cfg_wr) | write_one('0, addr, access.mgmt_wr);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Wire order of a DW to register order and back
   function automatic logic [31:0] swap_bytes(input logic [31:0] value);

@@ -16,10 +16,7 @@ module gsw_dpc
   input  logic         hot_reset_i,
 
   // Configuration access
-  input  cfg_wr_t      cfg_wr_i,
-  input  cfg_wr_t      mgmt_wr_i,
-  input  cfg_addr_t    cfg_rd_addr_i,
-  input  cfg_addr_t    mgmt_rd_addr_i,
+  input  cfg_access_t  access_i,
   output cap_rd_t      rd_o,
 
   // Triggers
@@ -108,8 +105,8 @@ module gsw_dpc
     endcase
   endfunction
 
-  assign rd_o.cfg  = read_dw(cfg_rd_addr_i, cap_ctl_dw, sts_src_dw);
-  assign rd_o.mgmt = read_dw(mgmt_rd_addr_i, cap_ctl_dw, sts_src_dw);
+  assign rd_o.cfg  = read_dw(access_i.cfg_rd_addr, cap_ctl_dw, sts_src_dw);
+  assign rd_o.mgmt = read_dw(access_i.mgmt_rd_addr, cap_ctl_dw, sts_src_dw);
 
   // --------------------------------------------------------------------------
   // Writes
@@ -120,8 +117,8 @@ module gsw_dpc
   logic [31:0] sts_clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign new_cap_ctl = write_dw(cap_ctl_dw, CFG_DPC_CAP_CTL, cfg_wr_i, mgmt_wr_i);
-  assign sts_clear   = ones_written(CFG_DPC_STS_SRC, cfg_wr_i, mgmt_wr_i);
+  assign new_cap_ctl = write_dw(cap_ctl_dw, CFG_DPC_CAP_CTL, access_i);
+  assign sts_clear   = ones_written(CFG_DPC_STS_SRC, access_i);
 
   // --------------------------------------------------------------------------
   // Triggers

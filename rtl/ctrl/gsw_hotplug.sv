@@ -17,10 +17,7 @@ module gsw_hotplug
   input  logic         hot_reset_i,
 
   // Configuration access
-  input  cfg_wr_t      cfg_wr_i,
-  input  cfg_wr_t      mgmt_wr_i,
-  input  cfg_addr_t    cfg_rd_addr_i,
-  input  cfg_addr_t    mgmt_rd_addr_i,
+  input  cfg_access_t  access_i,
   output cap_rd_t      rd_o,
 
   // Slot, inputs synchronized
@@ -159,8 +156,8 @@ module gsw_hotplug
     endcase
   endfunction
 
-  assign rd_o.cfg  = read_dw(cfg_rd_addr_i, slot_cap, slot_ctl);
-  assign rd_o.mgmt = read_dw(mgmt_rd_addr_i, slot_cap, slot_ctl);
+  assign rd_o.cfg  = read_dw(access_i.cfg_rd_addr, slot_cap, slot_ctl);
+  assign rd_o.mgmt = read_dw(access_i.mgmt_rd_addr, slot_cap, slot_ctl);
 
   // --------------------------------------------------------------------------
   // Writes
@@ -175,14 +172,14 @@ module gsw_hotplug
   logic [31:0] ones;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cfg_hit  = cfg_wr_i.valid && cfg_wr_i.addr == CFG_SLOT_CTL && !hot_reset_i;
-  assign mgmt_hit = mgmt_wr_i.valid && mgmt_wr_i.addr == CFG_SLOT_CTL && !hot_reset_i;
+  assign cfg_hit  = access_i.cfg_wr.valid && access_i.cfg_wr.addr == CFG_SLOT_CTL && !hot_reset_i;
+  assign mgmt_hit = access_i.mgmt_wr.valid && access_i.mgmt_wr.addr == CFG_SLOT_CTL && !hot_reset_i;
 
   // A write to the Slot Status half alone is no command
-  assign command = (cfg_hit && |cfg_wr_i.be[1:0]) || (mgmt_hit && |mgmt_wr_i.be[1:0]);
+  assign command = (cfg_hit && |access_i.cfg_wr.be[1:0]) || (mgmt_hit && |access_i.mgmt_wr.be[1:0]);
 
-  assign new_ctl = hot_reset_i ? slot_ctl : write_dw(slot_ctl, CFG_SLOT_CTL, cfg_wr_i, mgmt_wr_i);
-  assign ones    = hot_reset_i ? '0 : ones_written(CFG_SLOT_CTL, cfg_wr_i, mgmt_wr_i);
+  assign new_ctl = hot_reset_i ? slot_ctl : write_dw(slot_ctl, CFG_SLOT_CTL, access_i);
+  assign ones    = hot_reset_i ? '0 : ones_written(CFG_SLOT_CTL, access_i);
 
   // --------------------------------------------------------------------------
   // Power controller

@@ -16,10 +16,7 @@ module gsw_msi
   input  logic                       hot_reset_i,
 
   // Configuration access
-  input  cfg_wr_t                    cfg_wr_i,
-  input  cfg_wr_t                    mgmt_wr_i,
-  input  cfg_addr_t                  cfg_rd_addr_i,
-  input  cfg_addr_t                  mgmt_rd_addr_i,
+  input  cfg_access_t                access_i,
   output cap_rd_t                    rd_o,
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -84,8 +81,8 @@ module gsw_msi
     endcase
   endfunction
 
-  assign rd_o.cfg  = read_dw(cfg_rd_addr_i, image);
-  assign rd_o.mgmt = read_dw(mgmt_rd_addr_i, image);
+  assign rd_o.cfg  = read_dw(access_i.cfg_rd_addr, image);
+  assign rd_o.mgmt = read_dw(access_i.mgmt_rd_addr, image);
 
   // --------------------------------------------------------------------------
   // Writes
@@ -99,11 +96,11 @@ module gsw_msi
   logic [31:0] new_mask;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign new_ctl     = write_dw(image.ctl, CFG_MSI_CTL, cfg_wr_i, mgmt_wr_i);
-  assign new_addr    = write_dw(image.addr, CFG_MSI_ADDR, cfg_wr_i, mgmt_wr_i);
-  assign new_addr_hi = write_dw(image.addr_hi, CFG_MSI_ADDR_HI, cfg_wr_i, mgmt_wr_i);
-  assign new_data    = write_dw(image.data, CFG_MSI_DATA, cfg_wr_i, mgmt_wr_i);
-  assign new_mask    = write_dw(image.mask, CFG_MSI_MASK, cfg_wr_i, mgmt_wr_i);
+  assign new_ctl     = write_dw(image.ctl, CFG_MSI_CTL, access_i);
+  assign new_addr    = write_dw(image.addr, CFG_MSI_ADDR, access_i);
+  assign new_addr_hi = write_dw(image.addr_hi, CFG_MSI_ADDR_HI, access_i);
+  assign new_data    = write_dw(image.data, CFG_MSI_DATA, access_i);
+  assign new_mask    = write_dw(image.mask, CFG_MSI_MASK, access_i);
 
   // --------------------------------------------------------------------------
   // Interrupt level and message trigger
