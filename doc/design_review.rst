@@ -226,9 +226,9 @@ the README and the known issues.
 |      | stop again races the end status.             |           | is read.                                     | source (known issue                |
 |      |                                              |           |                                              | egress-short-list)                 |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| C5   | An in-order read engine holding an unstarted | high      | On leaving the ready state the engine        | vc_leave_issue                     |
-|      | VC1 record ahead of two VC0 writes stalls    |           | removes that VC's unstarted records as an    |                                    |
-|      | both when VC1 is disabled, and the held      |           | underrun walk does and nullifies a started   |                                    |
+| C5   | An in-order read engine holding an unstarted | high      | On leaving the ready state the engine        | vc_leave_issue; vc_leave_walk (VC1 |
+|      | VC1 record ahead of two VC0 writes stalls    |           | removes that VC's unstarted records as an    | disabled with 12 to 24 VC1 writes  |
+|      | both when VC1 is disabled, and the held      |           | underrun walk does and nullifies a started   | held in the read engine)           |
 |      | record's credits are charged again after VC1 |           | one. Only queued entries are held or         |                                    |
 |      | initialises.                                 |           | flushed.                                     |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
