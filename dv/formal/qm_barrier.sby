@@ -13,7 +13,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I . gsw_pkg.sv gsw_tlp_pkg.sv gsw_core_pkg.sv gsw_egr_pkg.sv gsw_rr_arb.sv gsw_ram_1r1w.sv gsw_qm_order.sv gsw_qm_queues.sv gsw_qm_link.sv gsw_qm_fin.sv gsw_qm.sv gsw_qm_order_track.sv gsw_qm_barrier_props.sv gsw_fv_qm_barrier.sv --top gsw_fv_qm_barrier -G TRACK_SRC=3 -G TRACK_DEST=6 -G TRACK_VC=0
+read_slang -D SYNTHESIS -D FORMAL -I . gsw_pkg.sv gsw_tlp_pkg.sv gsw_core_pkg.sv gsw_egr_pkg.sv gsw_rr_arb.sv gsw_ram_1r1w.sv gsw_qm_order.sv gsw_qm_queues.sv gsw_qm_link.sv gsw_qm_fin_part.sv gsw_qm_fin.sv gsw_qm.sv gsw_qm_order_track.sv gsw_qm_barrier_props.sv gsw_fv_qm_barrier.sv --top gsw_fv_qm_barrier -G TRACK_SRC=3 -G TRACK_DEST=6 -G TRACK_VC=0
 hierarchy -top gsw_fv_qm_barrier
 proc
 flatten
@@ -32,6 +32,7 @@ gsw_fv.svh
 ../../rtl/core/gsw_qm_order.sv
 ../../rtl/core/gsw_qm_queues.sv
 ../../rtl/core/gsw_qm_link.sv
+../../rtl/core/gsw_qm_fin_part.sv
 ../../rtl/core/gsw_qm_fin.sv
 ../../rtl/core/gsw_qm.sv
 gsw_qm_order_track.sv

@@ -13,6 +13,7 @@ gsw_egr_pkg.sv
 gsw_qm_order.sv
 gsw_qm_queues.sv
 gsw_qm_link.sv
+gsw_qm_fin_part.sv
 gsw_qm_fin.sv
 gsw_qm.sv
 gsw_fc_gate.sv

@@ -2,6 +2,8 @@
 // gsw_qm_fin.sv : ingress end status per header entry
 // ============================================================================
 
+`include "gsw_assert.svh"
+
 module gsw_qm_fin
   import gsw_pkg::*;
   import gsw_core_pkg::*;
@@ -21,31 +23,28 @@ module gsw_qm_fin
   output fin_state_t [NUM_ENGINES-1:0]     fin_state_o
 );
 
+  hdr_idx_t   [NUM_ENGINES-1:0]                rd_idx;
+  fin_state_t [NUM_PORTS-1:0][NUM_ENGINES-1:0] part_state;
+
   // --------------------------------------------------------------------------
-  // Status bits per partition
+  // Status per source partition
   // --------------------------------------------------------------------------
-  // An entry is cleared by its enqueue, so a fin must not precede its enqueue.
-  logic [NUM_PORTS-1:0][HDR_ENTRIES-1:0] done_q;
-  logic [NUM_PORTS-1:0][HDR_ENTRIES-1:0] bad_q;
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_idx
+    assign rd_idx[engine] = fin_query_i[engine].idx;
+
+    `GSW_ASSERT_KNOWN(query_valid_known, fin_query_i[engine].valid)
+  end
 
   for (genvar part = 0; part < NUM_PORTS; part++) begin : g_part
-    logic [HDR_ENTRIES-1:0] set_mask;
-    logic [HDR_ENTRIES-1:0] clear_mask;
-    logic [HDR_ENTRIES-1:0] bad_value;
-
-    assign set_mask   = fin_i[part].valid ? (HDR_ENTRIES'(1) << fin_i[part].idx) : '0;
-    assign clear_mask = enq_i[part].valid ? (HDR_ENTRIES'(1) << enq_i[part].idx) : '0;
-    assign bad_value  = (fin_i[part].status != END_GOOD) ? set_mask : '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        done_q[part] <= '0;
-        bad_q[part]  <= '0;
-      end else begin
-        done_q[part] <= (done_q[part] & ~clear_mask) | set_mask;
-        bad_q[part]  <= (bad_q[part] & ~(clear_mask | set_mask)) | bad_value;
-      end
-    end
+    gsw_qm_fin_part u_part (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (enq_i[part].valid),
+      .clear_idx_i(enq_i[part].idx),
+      .fin_i      (fin_i[part]),
+      .rd_idx_i   (rd_idx),
+      .rd_state_o (part_state[part])
+    );
   end
 
   // --------------------------------------------------------------------------
@@ -57,8 +56,8 @@ module gsw_qm_fin
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         fin_state_o[engine].done <= fin_query_i[engine].valid
-                                 && done_q[fin_query_i[engine].src][fin_query_i[engine].idx];
-        fin_state_o[engine].bad  <= bad_q[fin_query_i[engine].src][fin_query_i[engine].idx];
+                                 && part_state[fin_query_i[engine].src][engine].done;
+        fin_state_o[engine].bad  <= part_state[fin_query_i[engine].src][engine].bad;
       end
     end
   end
