@@ -22,7 +22,7 @@ export PNR_CORES ?= 3
 PNR_PORT_UNITS := gsw_dl_rx gsw_link_ctrl gsw_tl_rx gsw_tl_tx gsw_dl_tx
 PNR_CORE_UNITS := gsw_buf_ing gsw_buf_sched gsw_buf_banks gsw_buf_free \
                   gsw_buf_link gsw_hdr_store gsw_buf_acct gsw_buf_discard \
-                  gsw_qm_order gsw_qm_queues gsw_qm_link gsw_qm_fin \
+                  gsw_qm_order gsw_qm_queues gsw_qm_link gsw_qm_fin_part \
                   gsw_egr_sched gsw_egr_read gsw_egr_end \
                   gsw_egr_epoch gsw_int_drain
 PNR_UNITS      := $(PNR_PORT_UNITS) $(PNR_CORE_UNITS)
@@ -50,7 +50,7 @@ GLUE_BOXES_gsw_port := $(PNR_PORT_UNITS)
 GLUE_BOXES_gsw_core := gsw_buf gsw_qm gsw_egr_sched gsw_egr_read gsw_egr_end \
                        gsw_egr_epoch gsw_int_drain
 GLUE_BOXES_gsw_buf  := $(filter gsw_buf_% gsw_hdr_store,$(PNR_CORE_UNITS))
-GLUE_BOXES_gsw_qm   := gsw_qm_order gsw_qm_queues gsw_qm_link gsw_qm_fin
+GLUE_BOXES_gsw_qm   := gsw_qm_order gsw_qm_queues gsw_qm_link gsw_qm_fin_part
 
 .PHONY: pnr gate pnr-glue $(addprefix pnr-,$(PNR_UNITS)) $(addprefix gate-,$(GATE_SLICES))
 
