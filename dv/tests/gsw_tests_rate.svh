@@ -87,8 +87,9 @@ endtask
 // ============================================================================
 // The partner returns the held credits and enough more for the whole
 // backlog in one UpdateFC, staying below half the header field. Starts are
-// taken from the partner's receive times. One cycle over the window is
-// allowed because the PHY's beat slots fall on whole cycles.
+// taken from the partner's receive times. The window may run one cycle over
+// the limit, because a start waits for the PHY's next beat slot, which can
+// be two cycles after the last.
 task automatic rate_drain(input int len_dw, input int backlog);
   int     data_credits;
   int     waited;
