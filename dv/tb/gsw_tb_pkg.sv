@@ -404,19 +404,30 @@ package gsw_tb_pkg;
     return tlp;
   endfunction
 
-  // Memory write; 4DW header above 4 GiB. Byte enables default to whole DWs.
+  // Memory request header; 4DW above 4 GiB. Byte enables default to whole DWs.
+  function automatic gsw_tlp tlp_mem(input bit write, input bit [63:0] addr, input int len_dw,
+                                     input bit [15:0] rid, input bit [7:0] tag, input int tc,
+                                     input bit [3:0] first_be, input bit [3:0] last_be);
+    gsw_tlp   tlp  = new();
+    bit       wide = (addr[63:32] != 0);
+    bit [3:0] last = (len_dw == 1) ? 4'h0 : last_be;
+    bit [2:0] fmt;
+    if (write) fmt = wide ? FMT_4DW_DATA : FMT_3DW_DATA;
+    else fmt = wide ? FMT_4DW : FMT_3DW;
+    tlp.hdr.push_back(dw0(fmt, TYPE_MRD, tc, len_dw));
+    tlp.hdr.push_back({rid, tag, last, first_be});
+    if (wide) tlp.hdr.push_back(addr[63:32]);
+    tlp.hdr.push_back({addr[31:2], 2'b00});
+    return tlp;
+  endfunction
+
   function automatic gsw_tlp tlp_mem_write(input bit [63:0] addr, input dw_q_t data,
                                            input bit [15:0] rid = 16'h0000,
                                            input bit [7:0] tag = 8'h00, input int tc = 0,
                                            input bit [3:0] first_be = 4'hF,
                                            input bit [3:0] last_be = 4'hF);
-    gsw_tlp tlp = new();
-    bit     wide = (addr[63:32] != 0);
-    bit [3:0] last = (data.size() == 1) ? 4'h0 : last_be;
-    tlp.hdr.push_back(dw0(wide ? FMT_4DW_DATA : FMT_3DW_DATA, TYPE_MRD, tc, data.size()));
-    tlp.hdr.push_back({rid, tag, last, first_be});
-    if (wide) tlp.hdr.push_back(addr[63:32]);
-    tlp.hdr.push_back({addr[31:2], 2'b00});
+    gsw_tlp tlp;
+    tlp         = tlp_mem(1'b1, addr, data.size(), rid, tag, tc, first_be, last_be);
     tlp.payload = data;
     return tlp;
   endfunction
@@ -426,14 +437,7 @@ package gsw_tb_pkg;
                                           input bit [7:0] tag = 8'h00, input int tc = 0,
                                           input bit [3:0] first_be = 4'hF,
                                           input bit [3:0] last_be = 4'hF);
-    gsw_tlp tlp = new();
-    bit     wide = (addr[63:32] != 0);
-    bit [3:0] last = (len_dw == 1) ? 4'h0 : last_be;
-    tlp.hdr.push_back(dw0(wide ? FMT_4DW : FMT_3DW, TYPE_MRD, tc, len_dw));
-    tlp.hdr.push_back({rid, tag, last, first_be});
-    if (wide) tlp.hdr.push_back(addr[63:32]);
-    tlp.hdr.push_back({addr[31:2], 2'b00});
-    return tlp;
+    return tlp_mem(1'b0, addr, len_dw, rid, tag, tc, first_be, last_be);
   endfunction
 
   // Completion; data empty gives Cpl, otherwise CplD
