@@ -1,4 +1,5 @@
 --timescale 1ns/1ps
++incdir+..
 -F ../../../rtl/gsw_pkg.f
 ../../../rtl/core/gsw_buf_pkg.sv
 ../../../rtl/core/gsw_buf_first.sv

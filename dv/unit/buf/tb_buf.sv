@@ -136,18 +136,21 @@ module tb_buf;
   // Engines
   int        tq          [NUM_ENGINES][$];
   int        hdr_cur     [NUM_ENGINES];
-  read_tag_t hdr_pend    [NUM_ENGINES][$];
   int        body_q      [NUM_ENGINES][$];
   int        body_cur    [NUM_ENGINES];
   int        link_cur    [NUM_ENGINES];
   int        link_group  [NUM_ENGINES];
-  read_tag_t link_pend   [NUM_ENGINES][$];
   int        cell_cur    [NUM_PORTS];
   int        cell_index  [NUM_PORTS];
-  read_tag_t cell_pend   [NUM_PORTS][$];
   int        rel_list    [NUM_ENGINES][$];
   int        hold_pool   [NUM_PORTS][$];
   int        free_cur    [NUM_ENGINES];
+
+  // Reads granted and not yet answered, by read port and engine
+  localparam int READ_HEADER = 0;
+  localparam int READ_LINK   = 1;
+  localparam int READ_DATA   = 2;
+  read_tag_t read_pend [3][NUM_ENGINES][$];
   int        discard_cur [NUM_ENGINES];
 
   // Held cells by bank, and the bank rotation of the engines
@@ -196,17 +199,13 @@ module tb_buf;
     end
   endfunction
 
+  `include "gsw_unit_verdict.svh"
+
   task automatic finish_test();
     $display("stats: tlps %0d released %0d peak_cells %0d cell_reads %0d refused %0d link_refused %0d hdr_refused %0d rereads %0d waits %0d",
              n_gen, n_released, peak_cells, n_cell_reads, n_cell_refused, n_link_refused,
              n_hdr_refused, n_rereads, n_waits);
-    if (errors == 0) begin
-      $display("RESULT: PASS %s", test_name);
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %s %0d errors", test_name, errors);
-      $fatal(1, "%s failed", test_name);
-    end
+    report_verdict();
   endtask
 
   initial begin
@@ -836,6 +835,30 @@ module tb_buf;
     end
   endfunction
 
+  // A read granted BUF_RD_LATENCY cycles earlier is answered in this cycle.
+  // An overdue read leaves its queue, and the TLP's count of reads in
+  // flight where that count includes it.
+  function automatic void expire_read(input int port, input int e, input string port_name,
+                                      input bit counted);
+    if (read_pend[port][e].size() > 0 && read_pend[port][e][0].due < cyc) begin
+      fail($sformatf("engine %0d: %s response missing for TLP %0d", e, port_name,
+                     read_pend[port][e][0].id));
+      if (counted) tlps[read_pend[port][e][0].id].reads_pending--;
+      void'(read_pend[port][e].pop_front());
+    end
+  endfunction
+
+  function automatic bit take_response(input int port, input int e, input string port_name,
+                                       output read_tag_t tag);
+    if (read_pend[port][e].size() == 0 || read_pend[port][e][0].due != cyc) begin
+      fail($sformatf("engine %0d: %s response without a read granted %0d cycles before", e,
+                     port_name, BUF_RD_LATENCY));
+      return 1'b0;
+    end
+    tag = read_pend[port][e].pop_front();
+    return 1'b1;
+  endfunction
+
   function automatic void observe_engine(int e);
     read_tag_t tag;
 
@@ -845,24 +868,15 @@ module tb_buf;
     end
     if (hdr_rd[e].valid) begin
       if (hdr_rd_gnt[e]) begin
-        hdr_pend[e].push_back('{due: cyc + BUF_RD_LATENCY, id: hdr_cur[e], item: 0});
+        read_pend[READ_HEADER][e].push_back('{due: cyc + BUF_RD_LATENCY, id: hdr_cur[e], item: 0});
         hdr_cur[e] = NO_TLP;
       end else begin
         n_hdr_refused++;
       end
     end
-    if (hdr_pend[e].size() > 0 && hdr_pend[e][0].due < cyc) begin
-      fail($sformatf("engine %0d: header response missing for TLP %0d", e, hdr_pend[e][0].id));
-      void'(hdr_pend[e].pop_front());
-    end
-    if (hdr_rsp[e].valid) begin
-      if (hdr_pend[e].size() == 0 || hdr_pend[e][0].due != cyc) begin
-        fail($sformatf("engine %0d: header response without a read granted %0d cycles before",
-                       e, BUF_RD_LATENCY));
-      end else begin
-        tag = hdr_pend[e].pop_front();
-        check_hdr_rsp(tag.id, hdr_rsp[e]);
-      end
+    expire_read(READ_HEADER, e, "header", 1'b0);
+    if (hdr_rsp[e].valid && take_response(READ_HEADER, e, "header", tag)) begin
+      check_hdr_rsp(tag.id, hdr_rsp[e]);
     end
 
     // Link port
@@ -871,31 +885,21 @@ module tb_buf;
     end
     if (link_rd[e].valid) begin
       if (link_rd_gnt[e]) begin
-        link_pend[e].push_back('{due: cyc + BUF_RD_LATENCY, id: link_cur[e], item: link_group[e]});
+        read_pend[READ_LINK][e].push_back('{due: cyc + BUF_RD_LATENCY, id: link_cur[e], item: link_group[e]});
         link_cur[e] = NO_TLP;
       end else begin
         n_link_refused++;
       end
     end
-    if (link_pend[e].size() > 0 && link_pend[e][0].due < cyc) begin
-      fail($sformatf("engine %0d: link response missing for TLP %0d", e, link_pend[e][0].id));
-      tlps[link_pend[e][0].id].reads_pending--;
-      void'(link_pend[e].pop_front());
-    end
-    if (link_rsp[e].valid) begin
-      if (link_pend[e].size() == 0 || link_pend[e][0].due != cyc) begin
-        fail($sformatf("engine %0d: link response without a read granted %0d cycles before",
-                       e, BUF_RD_LATENCY));
-      end else begin
-        tag = link_pend[e].pop_front();
-        for (int j = 0; j < GROUP_CELLS; j++) begin
-          int k = GROUP_CELLS * (tag.item + 1) + j;
-          if (k < tlps[tag.id].stop_at) begin
-            learn_cell(tag.id, k, link_rsp[e].next[j]);
-          end
+    expire_read(READ_LINK, e, "link", 1'b1);
+    if (link_rsp[e].valid && take_response(READ_LINK, e, "link", tag)) begin
+      for (int j = 0; j < GROUP_CELLS; j++) begin
+        int k = GROUP_CELLS * (tag.item + 1) + j;
+        if (k < tlps[tag.id].stop_at) begin
+          learn_cell(tag.id, k, link_rsp[e].next[j]);
         end
-        tlps[tag.id].reads_pending--;
       end
+      tlps[tag.id].reads_pending--;
     end
 
     // Data port
@@ -906,7 +910,7 @@ module tb_buf;
       if (cell_rd[e].valid) begin
         n_cell_reads++;
         if (cell_rd_gnt[e]) begin
-          cell_pend[e].push_back('{due: cyc + BUF_RD_LATENCY, id: cell_cur[e], item: cell_index[e]});
+          read_pend[READ_DATA][e].push_back('{due: cyc + BUF_RD_LATENCY, id: cell_cur[e], item: cell_index[e]});
           cell_cur[e] = NO_TLP;
         end else begin
           n_cell_refused++;
@@ -916,26 +920,16 @@ module tb_buf;
           end
         end
       end
-      if (cell_pend[e].size() > 0 && cell_pend[e][0].due < cyc) begin
-        fail($sformatf("engine %0d: data response missing for TLP %0d", e, cell_pend[e][0].id));
-        tlps[cell_pend[e][0].id].reads_pending--;
-        void'(cell_pend[e].pop_front());
-      end
-      if (cell_rsp[e].valid) begin
-        if (cell_pend[e].size() == 0 || cell_pend[e][0].due != cyc) begin
-          fail($sformatf("engine %0d: data response without a read granted %0d cycles before",
-                         e, BUF_RD_LATENCY));
-        end else begin
-          int bad;
-          tag = cell_pend[e].pop_front();
-          bad = bad_lanes(cell_rsp[e].data, tag.id, tag.item, int'(tlps[tag.id].desc.pay_dw));
-          if (bad != 0) begin
-            fail($sformatf("engine %0d: TLP %0d src %0d idx %0d cell %0d at %0h: %0d lanes wrong",
-                           e, tag.id, tlps[tag.id].src, tlps[tag.id].idx, tag.item,
-                           tlps[tag.id].addr[tag.item], bad));
-          end
-          tlps[tag.id].reads_pending--;
+      expire_read(READ_DATA, e, "data", 1'b1);
+      if (cell_rsp[e].valid && take_response(READ_DATA, e, "data", tag)) begin
+        int bad;
+        bad = bad_lanes(cell_rsp[e].data, tag.id, tag.item, int'(tlps[tag.id].desc.pay_dw));
+        if (bad != 0) begin
+          fail($sformatf("engine %0d: TLP %0d src %0d idx %0d cell %0d at %0h: %0d lanes wrong",
+                         e, tag.id, tlps[tag.id].src, tlps[tag.id].idx, tag.item,
+                         tlps[tag.id].addr[tag.item], bad));
         end
+        tlps[tag.id].reads_pending--;
       end
     end
 

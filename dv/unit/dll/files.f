@@ -1,4 +1,6 @@
 --timescale 1ns/1ps
++incdir+..
++incdir+.
 -F ../../../rtl/gsw_pkg.f
 -F ../../../rtl/port/files.f
 gsw_dll_tb_pkg.sv

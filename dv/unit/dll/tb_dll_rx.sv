@@ -155,26 +155,7 @@ module tb_dll_rx;
   // --------------------------------------------------------------------------
   // Reporting
   // --------------------------------------------------------------------------
-  function automatic void fail(input string text);
-    errors++;
-    $display("ERROR: [%0d] %s", cycle, text);
-  endfunction
-
-  task automatic finish_test();
-    if (errors == 0) begin
-      $display("RESULT: PASS %s", test_name);
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %s %0d errors", test_name, errors);
-      $fatal(1, "%s failed", test_name);
-    end
-  endtask
-
-  initial begin
-    wait (cycle >= WATCHDOG_MAX);
-    fail("watchdog expired");
-    finish_test();
-  end
+  `include "gsw_dll_tb_report.svh"
 
   // --------------------------------------------------------------------------
   // Partner transmitter
@@ -1190,7 +1171,7 @@ module tb_dll_rx;
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
-    finish_test();
+    report_verdict();
   end
 
 endmodule

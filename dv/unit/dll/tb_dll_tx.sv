@@ -186,26 +186,7 @@ module tb_dll_tx;
   // --------------------------------------------------------------------------
   // Reporting
   // --------------------------------------------------------------------------
-  function automatic void fail(input string text);
-    errors++;
-    $display("ERROR: [%0d] %s", cycle, text);
-  endfunction
-
-  task automatic finish_test();
-    if (errors == 0) begin
-      $display("RESULT: PASS %s", test_name);
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %s %0d errors", test_name, errors);
-      $fatal(1, "%s failed", test_name);
-    end
-  endtask
-
-  initial begin
-    wait (cycle >= WATCHDOG_MAX);
-    fail("watchdog expired");
-    finish_test();
-  end
+  `include "gsw_dll_tb_report.svh"
 
   // --------------------------------------------------------------------------
   // Transaction layer driver
@@ -714,6 +695,14 @@ module tb_dll_tx;
     dl_state = DL_ACTIVE;
   endtask
 
+  // Replay timer off, and every Ack or Nak comes from the test
+  task automatic start_acked_by_test(input int payload);
+    replay_limit = 16'hFFFF;
+    auto_ack     = 1'b0;
+    max_payload  = payload;
+    start_link();
+  endtask
+
   task automatic wait_cycles(input int count);
     repeat (count) @(negedge clk_i);
   endtask
@@ -848,10 +837,7 @@ module tb_dll_tx;
 
   // Ack in mid replay that purges the rest ends the replay
   task automatic test_ack_in_replay();
-    replay_limit = 16'hFFFF;
-    auto_ack     = 1'b0;
-    max_payload  = 24;
-    start_link();
+    start_acked_by_test(24);
     send_tlps(16);
     inject(1'b1, seq_of(-1));
     wait_start_of(1, 400);
@@ -867,10 +853,7 @@ module tb_dll_tx;
   // Ack and Nak naming ACKD_SEQ
   task automatic test_ackd_seq();
     int jumps;
-    replay_limit = 16'hFFFF;
-    auto_ack     = 1'b0;
-    max_payload  = 4;
-    start_link();
+    start_acked_by_test(4);
     send_tlps(100);
     inject(1'b0, seq_of(99));
     wait_cycles(20);
@@ -891,10 +874,7 @@ module tb_dll_tx;
 
   // Acks and Naks outside the window, also half the field away and across the wrap
   task automatic test_window();
-    replay_limit = 16'hFFFF;
-    auto_ack     = 1'b0;
-    max_payload  = 4;
-    start_link();
+    start_acked_by_test(4);
     send_tlps(100);
     inject(1'b0, seq_of(99));
     wait_cycles(20);
@@ -938,10 +918,7 @@ module tb_dll_tx;
 
   // Nak in mid replay restarts it after the TLP being sent
   task automatic test_nak_in_replay();
-    replay_limit = 16'hFFFF;
-    auto_ack     = 1'b0;
-    max_payload  = 24;
-    start_link();
+    start_acked_by_test(24);
     send_tlps(8);
     inject(1'b1, seq_of(-1));
     wait_start_of(2, 400);
@@ -1002,10 +979,7 @@ module tb_dll_tx;
 
   // REPLAY_NUM rollover on the fourth Nak, reset by an Ack that purges
   task automatic test_rollover();
-    replay_limit = 16'hFFFF;
-    auto_ack     = 1'b0;
-    max_payload  = 8;
-    start_link();
+    start_acked_by_test(8);
     send_tlps(4);
     repeat (3) begin
       inject(1'b1, seq_of(-1));
@@ -1040,11 +1014,8 @@ module tb_dll_tx;
   task automatic test_window_fill();
     int last_starts;
     int quiet;
-    replay_limit = 16'hFFFF;
-    auto_ack     = 1'b0;
-    max_payload  = 0;
-    tl_max_idle  = 0;
-    start_link();
+    tl_max_idle = 0;
+    start_acked_by_test(0);
     fork
       begin
         tl_target = 3000;
@@ -1158,7 +1129,7 @@ module tb_dll_tx;
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
-    finish_test();
+    report_verdict();
   end
 
 endmodule

@@ -41,6 +41,8 @@ module tb_ram;
     end
   endfunction
 
+  `include "gsw_unit_verdict.svh"
+
   function automatic logic [MAX_WIDTH-1:0] random_word();
     logic [MAX_WIDTH-1:0] word;
     for (int part = 0; part < MAX_WIDTH / 32; part++) begin
@@ -251,13 +253,7 @@ module tb_ram;
     `RAM_REPORT(6)
     `RAM_REPORT(7)
 
-    if (errors == 0) begin
-      $display("RESULT: PASS %s", test_name);
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %s %0d errors", test_name, errors);
-      $fatal(1, "%s failed", test_name);
-    end
+    report_verdict();
   end
 
 endmodule

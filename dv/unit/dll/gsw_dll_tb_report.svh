@@ -1,0 +1,18 @@
+// ============================================================================
+// gsw_dll_tb_report.svh : errors, result and watchdog of the DLL testbenches
+// ============================================================================
+
+// Included in tb_dll_rx and tb_dll_tx, which declare errors, cycle,
+// test_name and WATCHDOG_MAX
+function automatic void fail(input string text);
+  errors++;
+  $display("ERROR: [%0d] %s", cycle, text);
+endfunction
+
+`include "gsw_unit_verdict.svh"
+
+initial begin
+  wait (cycle >= WATCHDOG_MAX);
+  fail("watchdog expired");
+  report_verdict();
+end
