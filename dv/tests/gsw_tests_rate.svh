@@ -135,8 +135,9 @@ task automatic rate_drain(input int len_dw, input int backlog);
   mean  = real'(span) / real'(count - 1);
   limit = rate_link_cycles(len_dw);
   if (limit < real'(RATE_ISSUE_CYCLES)) limit = real'(RATE_ISSUE_CYCLES);
-  $display("FIGURE: one queue draining %0d %0d-DW writes from port %0d to port %0d, one TLP start every %.2f cycles (limit %.2f, link time %.2f)",
-           count, len_dw, RATE_SOURCE, RATE_TARGET, mean, limit, rate_link_cycles(len_dw));
+  $display("FIGURE: one queue draining %0d %0d-DW writes from port %0d to port %0d, one TLP start every %.2f cycles (%0d cycles for %0d gaps, limit %.2f, link time %.2f)",
+           count, len_dw, RATE_SOURCE, RATE_TARGET, mean, span, count - 1, limit,
+           rate_link_cycles(len_dw));
   if (real'(span) > limit * real'(count - 1) + 1.0) begin
     tb_error($sformatf("%0d-DW writes from one queue started every %.2f cycles, at most %.2f allowed",
                        len_dw, mean, limit));
