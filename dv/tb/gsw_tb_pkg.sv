@@ -404,7 +404,7 @@ package gsw_tb_pkg;
     return tlp;
   endfunction
 
-  // Memory request header; 4DW above 4 GiB. Byte enables default to whole DWs.
+  // Memory request header; 4DW above 4 GiB
   function automatic gsw_tlp tlp_mem(input bit write, input bit [63:0] addr, input int len_dw,
                                      input bit [15:0] rid, input bit [7:0] tag, input int tc,
                                      input bit [3:0] first_be, input bit [3:0] last_be);
@@ -421,6 +421,7 @@ package gsw_tb_pkg;
     return tlp;
   endfunction
 
+  // Byte enables default to whole DWs
   function automatic gsw_tlp tlp_mem_write(input bit [63:0] addr, input dw_q_t data,
                                            input bit [15:0] rid = 16'h0000,
                                            input bit [7:0] tag = 8'h00, input int tc = 0,
