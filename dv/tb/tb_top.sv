@@ -438,6 +438,7 @@ module tb_top;
   `include "gsw_tests_close.svh"
   `include "gsw_tests_weak.svh"
   `include "gsw_tests_walk.svh"
+  `include "gsw_tests_rate.svh"
 
   initial begin
     bit found;
@@ -466,6 +467,7 @@ module tb_top;
       if (!found) gsw_run_replay_test(test_name, found);
       if (!found) gsw_run_weak_test(test_name, found);
       if (!found) gsw_run_walk_test(test_name, found);
+      if (!found) gsw_run_rate_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();
