@@ -13,7 +13,8 @@ localparam int UNDER_BACKLOG        = 40;
 localparam int UNDER_FANOUT_BACKLOG = 14;
 localparam int UNDER_DRAIN          = 600;
 localparam int UNDER_HOLD_LIMIT     = 4000;
-localparam int UNDER_PAUSE_SLOTS    = 32;
+localparam int UNDER_PAUSE_SLOTS    = 40;
+localparam int UNDER_PAUSE_STEP     = 36;
 
 // Posted credits of the partners, small so that a hold takes effect after a
 // few TLPs
@@ -190,13 +191,15 @@ task automatic test_underrun_backlog();
     int step;
     int next_long;
     int long_left;
+    int pauses_before;
+    gsw_tlp first_long;
 
     // The read engine follows a long write closely only in its last group of
     // cells, so the pause falls in one of its last four beats
     fanout            = (fanout_mode == 2) || (fanout_mode == 1 && (round + round / 4) % 2 == 1);
     length            = UNDER_LONG_DWS - 32 * ((round / 4) % 3);
     under_pause_dw    = 8 * ((length + 4) / 8 - round % 4);
-    under_pause_slots = pause_base * (1 + (round / 12) % 3);
+    under_pause_slots = pause_base + UNDER_PAUSE_STEP * ((round / 12) % 3);
     lead              = fanout ? (round * 7) % 40 : (round * 37) % 160;
 
     // Hold and backlog
@@ -210,10 +213,21 @@ task automatic test_underrun_backlog();
     wait_cycles(100);
     under_backlog(fanout);
 
-    // Release, then stream while the long writes arrive
+    // The first long write pauses while the credits are held and is released
+    // into the drain, when the queues of the small source all issue at once
+    first_long = make_write(UNDER_LONG, UNDER_TARGET, length);
+    under_long_sent.push_back(first_long);
+    pauses_before = under_pauses;
+    partners[UNDER_LONG].send(first_long);
+    for (step = 0; step < UNDER_HOLD_LIMIT && under_pauses == pauses_before; step++) begin
+      @(posedge clk);
+    end
+    wait_cycles((round * 5) % 32);
+
+    // Release, then stream while the other long writes arrive
     under_hold(held, 1'b0);
     next_long = lead;
-    long_left = UNDER_LONG_PER_ROUND;
+    long_left = UNDER_LONG_PER_ROUND - 1;
     for (step = 0; step < UNDER_DRAIN; step++) begin
       if (partners[UNDER_SMALL].tx_q.size() < 4) begin
         partners[UNDER_SMALL].send(make_write(UNDER_SMALL, UNDER_TARGET, 1));
