@@ -3,6 +3,7 @@
 // ============================================================================
 
 localparam int UNDER_SMALL          = 1;
+localparam int UNDER_SECOND         = 4;
 localparam int UNDER_LONG           = 3;
 localparam int UNDER_TARGET         = 2;
 localparam int UNDER_LONG_DWS       = 128;
@@ -10,7 +11,7 @@ localparam int UNDER_SHORTEST_DWS   = 64;
 localparam int UNDER_LONG_PER_ROUND = 3;
 localparam int UNDER_ROUNDS         = 48;
 localparam int UNDER_BACKLOG        = 40;
-localparam int UNDER_FANOUT_BACKLOG = 14;
+localparam int UNDER_FANOUT_BACKLOG = 16;
 localparam int UNDER_DRAIN          = 600;
 localparam int UNDER_HOLD_LIMIT     = 4000;
 localparam int UNDER_PAUSE_SLOTS    = 40;
@@ -33,8 +34,9 @@ gsw_tlp        under_long_sent[$];
 // ============================================================================
 // Helpers
 // ============================================================================
-function automatic bit under_fanout_port(input int port);
-  return port != UNDER_SMALL && port != UNDER_TARGET;
+// Ports that one of the two fan-out sources queues to besides the target
+function automatic bit under_fanout_port(input int source, input int port);
+  return port != source && !(source == UNDER_SMALL && port == UNDER_TARGET);
 endfunction
 
 // The partner of the long writes sends idle slots once the frame reaches
@@ -72,6 +74,7 @@ endtask
 task automatic under_backlog(input bit fanout);
   int last_delivered;
   int last_queued;
+  int queued;
   int quiet;
   int waited;
 
@@ -81,7 +84,12 @@ task automatic under_backlog(input bit fanout);
   if (fanout) begin
     for (int count = 0; count < UNDER_FANOUT_PH + UNDER_FANOUT_BACKLOG; count++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (under_fanout_port(port)) partners[UNDER_SMALL].send(make_write(UNDER_SMALL, port, 1));
+        if (under_fanout_port(UNDER_SMALL, port)) begin
+          partners[UNDER_SMALL].send(make_write(UNDER_SMALL, port, 1));
+        end
+        if (under_fanout_port(UNDER_SECOND, port)) begin
+          partners[UNDER_SECOND].send(make_write(UNDER_SECOND, port, 1));
+        end
       end
     end
   end
@@ -93,10 +101,11 @@ task automatic under_backlog(input bit fanout);
   while (waited < UNDER_HOLD_LIMIT && quiet < 100) begin
     @(posedge clk);
     waited++;
-    quiet = (model_env.sb.delivered[UNDER_TARGET] == last_delivered &&
-             partners[UNDER_SMALL].tx_q.size() == last_queued) ? quiet + 1 : 0;
+    queued = partners[UNDER_SMALL].tx_q.size() + partners[UNDER_SECOND].tx_q.size();
+    quiet  = (model_env.sb.delivered[UNDER_TARGET] == last_delivered && queued == last_queued) ?
+        quiet + 1 : 0;
     last_delivered = model_env.sb.delivered[UNDER_TARGET];
-    last_queued    = partners[UNDER_SMALL].tx_q.size();
+    last_queued    = queued;
   end
   if (waited >= UNDER_HOLD_LIMIT) begin
     tb_error($sformatf("port %0d still receiving from port %0d after %0d cycles of hold",
@@ -144,10 +153,12 @@ endtask
 // posted credits, and keeps sending them after the release, so the queue
 // issues back to back. Port 3 sends 512-byte writes to port 2 that are cut
 // through and pause in mid-TLP, so each underruns and rewinds the queue
-// while it issues. The pause point, its length and the start of the long
-// writes after the release are swept over the rounds. In every other round
-// port 1 also queues writes to the other ports, whose queues then drain from
-// the same partition and delay its link store reads.
+// while it issues. The pause point, its length, the length of the writes and
+// their start against the release are swept over the rounds. In every other
+// round ports 1 and 4 also queue writes to every other port while all
+// partners hold their credits. Their queues then drain at once from two
+// partitions, so the link store reads of port 2's queues wait for their
+// grants.
 task automatic test_underrun_backlog();
   bit [NUM_PORTS-1:0] held;
   longint unsigned    nullified;
@@ -166,7 +177,7 @@ task automatic test_underrun_backlog();
   for (int port = 0; port < NUM_PORTS; port++) begin
     if (port == UNDER_TARGET) begin
       partners[port].set_credits(0, CLASS_P, UNDER_TARGET_PH, UNDER_TARGET_PD);
-    end else if (under_fanout_port(port)) begin
+    end else begin
       partners[port].set_credits(0, CLASS_P, UNDER_FANOUT_PH, UNDER_FANOUT_PD);
     end
   end
@@ -203,12 +214,7 @@ task automatic test_underrun_backlog();
     lead              = fanout ? (round * 7) % 40 : (round * 37) % 160;
 
     // Hold and backlog
-    held = 8'(1 << UNDER_TARGET);
-    if (fanout) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (under_fanout_port(port)) held[port] = 1'b1;
-      end
-    end
+    held = fanout ? '1 : 8'(1 << UNDER_TARGET);
     under_hold(held, 1'b1);
     wait_cycles(100);
     under_backlog(fanout);
@@ -232,6 +238,9 @@ task automatic test_underrun_backlog();
       if (partners[UNDER_SMALL].tx_q.size() < 4) begin
         partners[UNDER_SMALL].send(make_write(UNDER_SMALL, UNDER_TARGET, 1));
         if (fanout) partners[UNDER_SMALL].send(make_write(UNDER_SMALL, other_port(UNDER_SMALL), 1));
+      end
+      if (fanout && partners[UNDER_SECOND].tx_q.size() < 4) begin
+        partners[UNDER_SECOND].send(make_write(UNDER_SECOND, other_port(UNDER_SECOND), 1));
       end
       if (step == next_long && long_left != 0) begin
         gsw_tlp long_write;
