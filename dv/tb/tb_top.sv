@@ -439,6 +439,7 @@ module tb_top;
   `include "gsw_tests_weak.svh"
   `include "gsw_tests_walk.svh"
   `include "gsw_tests_rate.svh"
+  `include "gsw_tests_under.svh"
 
   initial begin
     bit found;
@@ -468,6 +469,7 @@ module tb_top;
       if (!found) gsw_run_weak_test(test_name, found);
       if (!found) gsw_run_walk_test(test_name, found);
       if (!found) gsw_run_rate_test(test_name, found);
+      if (!found) gsw_run_under_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();
