@@ -58,6 +58,11 @@ class gsw_partner;
   bit       hold_tx;
   bit       keep_nullified;
   int       tlp_beat_gap;
+
+  // One pause in the next TLP frame, after the beat that reaches DW tx_pause_dws
+  // of the frame; the request lapses when that frame ends first
+  int       tx_pause_dws;
+  int       tx_pause_cycles;
   bit       auto_complete;
   bit [15:0] completer_id;
 
@@ -913,9 +918,14 @@ class gsw_partner;
         beat.end_lane   = 3'(lane - 1);
         beat.nullify    = tx_frame_nullify;
         tx_frame_active = 1'b0;
+        tx_pause_cycles = 0;
       end else begin
         lane        = 8;
         tx_gap_left = tlp_beat_gap;
+        if (tx_pause_cycles != 0 && tx_pos >= tx_pause_dws) begin
+          tx_gap_left     = tx_pause_cycles;
+          tx_pause_cycles = 0;
+        end
       end
     end
 

@@ -58,6 +58,14 @@ class gsw_phy_ctl;
   int unsigned hold_watch       = 2000;
 
   // --------------------------------------------------------------------------
+  // Ready gap after a transmit start
+  // --------------------------------------------------------------------------
+  // Once armed, the next TLP start that the model takes is followed by
+  // tx_gap_cycles cycles with ready low
+  bit          tx_gap_arm;
+  int unsigned tx_gap_cycles;
+
+  // --------------------------------------------------------------------------
   // Transmit checks
   // --------------------------------------------------------------------------
   bit check_tx_stable = 1'b1;

@@ -59,6 +59,7 @@ module gsw_phy_model
   int unsigned hold_timer;
   phy_beat_t   held_beat;
   bit          old_start_seen;
+  int unsigned tx_gap_left;
 
   // --------------------------------------------------------------------------
   // Fault injection helpers
@@ -121,6 +122,7 @@ module gsw_phy_model
       retrain_q         = 1'b0;
       low_run           = 0;
       hold_phase        = HOLD_IDLE;
+      tx_gap_left       = 0;
       link_up_o         <= 1'b0;
       partner_link_up_o <= 1'b0;
       phy_rx_o          <= '0;
@@ -256,6 +258,10 @@ module gsw_phy_model
                         beat.dllp_valid})) begin
           tb_error($sformatf("port %0d: transmit beat has unknown framing", PORT));
         end
+        if (beat.tlp_start && ctl.tx_gap_arm) begin
+          ctl.tx_gap_arm = 1'b0;
+          tx_gap_left    = ctl.tx_gap_cycles;
+        end
         if (beat.tlp_start) begin
           tx_corrupt = ctl.picked(1'b1, ctl.tx_tlps) ||
                        pick_tlp(ctl.tx_bad_lcrc, ctl.tx_lcrc_per_mille);
@@ -328,7 +334,9 @@ module gsw_phy_model
       tx_accum += ctl.rate_num;
       fire = (tx_accum >= ctl.rate_den);
       if (fire) tx_accum -= ctl.rate_den;
-      phy_tx_ready_o <= fire && hold_phase != HOLD_DOWN && hold_phase != HOLD_UP;
+      phy_tx_ready_o <= fire && hold_phase != HOLD_DOWN && hold_phase != HOLD_UP &&
+                        tx_gap_left == 0;
+      if (tx_gap_left != 0) tx_gap_left--;
     end
   end
 
