@@ -437,6 +437,7 @@ module tb_top;
   `include "gsw_tests_review.svh"
   `include "gsw_tests_close.svh"
   `include "gsw_tests_weak.svh"
+  `include "gsw_tests_chase.svh"
 
   initial begin
     bit found;
@@ -464,6 +465,7 @@ module tb_top;
       if (!found) gsw_run_cover_test(test_name, found);
       if (!found) gsw_run_replay_test(test_name, found);
       if (!found) gsw_run_weak_test(test_name, found);
+      if (!found) gsw_run_chase_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();
