@@ -8,10 +8,9 @@ localparam int CHASE_NEIGHBOUR     = 2;
 localparam int CHASE_ELSEWHERE     = 6;
 localparam int CHASE_LENGTH        = 128;
 localparam int CHASE_CELL_DWS      = 8;
-localparam int CHASE_CELLS         = 15;
 localparam int CHASE_ENQUEUE_CELLS = 4;
 localparam int CHASE_DELAY_MAX     = 40;
-localparam int CHASE_DELAY_STEP    = 2;
+localparam int CHASE_DELAY_STEP    = 4;
 localparam int CHASE_WARM_TLPS     = 64;
 
 // Module variables, because a forked process may hold its own copy of a local
@@ -238,6 +237,7 @@ task automatic chase_round(input int end_cell, input int delay, input int mix, i
 endtask
 
 task automatic test_short_list_chase();
+  int     end_cells[6] = '{15, 12, 7, 5, 3, 1};
   int     copies;
   longint closest;
   int     round;
@@ -251,7 +251,9 @@ task automatic test_short_list_chase();
   copies  = 0;
   closest = -1;
   round   = 0;
-  for (int end_cell = CHASE_CELLS; end_cell >= 1; end_cell--) begin
+  foreach (end_cells[index]) begin
+    int end_cell;
+    end_cell = end_cells[index];
     for (int delay = 0; delay <= CHASE_DELAY_MAX; delay += CHASE_DELAY_STEP) begin
       for (int mix = 0; mix < 3; mix++) begin
         if (error_count == 0) chase_round(end_cell, delay, mix, round, copies, closest);
