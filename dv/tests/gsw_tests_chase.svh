@@ -10,7 +10,7 @@ localparam int CHASE_LENGTH        = 128;
 localparam int CHASE_CELL_DWS      = 8;
 localparam int CHASE_ENQUEUE_CELLS = 4;
 localparam int CHASE_DELAY_MAX     = 40;
-localparam int CHASE_DELAY_STEP    = 4;
+localparam int CHASE_DELAY_STEP    = 8;
 localparam int CHASE_WARM_TLPS     = 64;
 
 // Module variables, because a forked process may hold its own copy of a local
