@@ -15,7 +15,10 @@ shift 4
 # Each run is held to SIM_CORES threads. Left to itself the simulator takes
 # more, which costs CPU time when the runs of a suite share the machine.
 cores=${SIM_CORES:-1}
-options=(sim -F "$filelist" --top "$top" --seed "$seed" --threads "$cores" --build-threads "$cores")
+# A run ends at its 50th error, because a failed assertion that holds reports
+# every cycle and can fill the disk before the watchdog ends the run
+options=(sim -F "$filelist" --top "$top" --seed "$seed" --threads "$cores" --build-threads "$cores"
+         --stop-after-errors 50)
 # A random start applies to the switch itself; the testbench then starts it
 # with a reset pulse instead of holding reset from time zero
 if [[ $init == random ]]; then
