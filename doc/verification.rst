@@ -256,6 +256,24 @@ empty_port_stream          One-DW writes stream to ports 5 and 4 while each is c
                            released, and later loses LinkUp. The release and the end of the wait
                            after the fall are held to the bound of :doc:`interface` 3.7 for the
                            old writes still held
+vc_leave_walk              VC1 disabled on bridges 5 and 3, six times, while five sources keep
+                           512-byte VC1 writes and VC0 writes queued for the port and its PHY runs at
+                           half rate or holds ready low, so at least four VC1 writes are held in the
+                           read engine. Nothing leaves on VC1 while it is disabled, VC0 goes on, and
+                           after VC1 is initialized again exactly the credited VC1 writes are sent
+queue_issue_rate           96 one-DW and then 96 64-byte writes from port 0 queued for port 1 under
+                           held posted credits and released at once. The TLP starts at the partner are
+                           spaced by at most the larger of five cycles and the TLP's link time, with
+                           one cycle of margin
+underrun_backlog           One-DW writes from port 1 queued for port 2 under held credits and streamed
+                           after the release, while writes of 256 to 512 bytes from port 3 pause in
+                           one of their last four beats and underrun, half the rounds with ports 1 and
+                           4 draining backlogs to every port. Each TLP is delivered once and in order,
+                           and a nullified copy carries a payload prefix and zeros
+short_list_chase           512-byte writes from port 1 to port 4 ended, nullified or with a bad LCRC,
+                           in cells 1, 3, 5, 7, 12 and 15, each with the next TLPs back to back,
+                           while the source pauses, a write from port 2 goes ahead or the PHY of
+                           port 4 holds ready low. No DW past the written count carries data
 ========================== ===========================================================================
 
 Every test from ``order_wrap_read`` to ``qm_contain_sweep`` ends with a probe
