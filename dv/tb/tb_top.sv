@@ -441,6 +441,7 @@ module tb_top;
   `include "gsw_tests_rate.svh"
   `include "gsw_tests_under.svh"
   `include "gsw_tests_chase.svh"
+  `include "gsw_tests_edge.svh"
 
   initial begin
     bit found;
@@ -472,6 +473,7 @@ module tb_top;
       if (!found) gsw_run_rate_test(test_name, found);
       if (!found) gsw_run_under_test(test_name, found);
       if (!found) gsw_run_chase_test(test_name, found);
+      if (!found) gsw_run_edge_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();
