@@ -274,6 +274,11 @@ short_list_chase           512-byte writes from port 1 to port 4 ended, nullifie
                            in cells 1, 3, 5, 7, 12 and 15, each with the next TLPs back to back,
                            while the source pauses, a write from port 2 goes ahead or the PHY of
                            port 4 holds ready low. No DW past the written count carries data
+lcrc_cell_edge             A bad-LCRC write from port 1 to port 4 cut after 19 DWs and a nullified one
+                           cut after 22 DWs behind two short writes from port 2, then writes cut one
+                           DW before, at and after the end of every payload cell, with a bad LCRC and
+                           nullified, each followed by writes to ports 4 and 6. Every write is
+                           delivered once and intact, and the credits are restored
 ========================== ===========================================================================
 
 Every test from ``order_wrap_read`` to ``qm_contain_sweep`` ends with a probe
