@@ -229,6 +229,21 @@ module gsw_fc_gate_props
       assign hdr_fits  = hdr_inf || (hdr_need <= hdr_check_room);
       assign data_fits = data_inf || (check_data_i == '0) || (data_need <= data_check_room);
 
+`ifndef GSW_FV_FC_LOCAL
+      // The room under the limit of the cycle before equals the room of that
+      // cycle less what was taken and plus what was given, with no wrap. It is
+      // stated because the induction step does not derive the wide sum from
+      // the modular counters in time.
+      `GSW_FV_ASSERT(hdr_room_step,
+                     !ready_q[vc] || limit_q.hdr_infinite[vc][cls]
+                     || ((hdr_check_room + HDR_SUM_W'(hdr_take_q))
+                         == (hdr_room_q + HDR_SUM_W'(hdr_give_q))))
+      `GSW_FV_ASSERT(data_room_step,
+                     !ready_q[vc] || limit_q.data_infinite[vc][cls]
+                     || ((data_check_room + DATA_SUM_W'(data_take_q))
+                         == (data_room_q + DATA_SUM_W'(data_give_q))))
+`endif
+
       // The same check by the modular rule of the limit
       logic hdr_rule;
       logic data_rule;
