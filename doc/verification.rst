@@ -459,7 +459,7 @@ formal.fc_gate        ``gsw_fc_gate``, full    The credits left equal the limit 
                                                exactly under the modular rule, infinite
                                                credits never block, and returns of an
                                                earlier link are ignored
-formal.fc_gate_limit  ``gsw_fc_gate``, full    No consume passes the Credit Limit, taken    smtbmc yices,    Undecided
+formal.fc_gate_limit  ``gsw_fc_gate``, full    No consume passes the Credit Limit, taken    smtbmc yices,    Full
                       size                     modulo the field, and a check passes exactly k-induction 4
                                                when the credits are there, counted in wide
                                                arithmetic, also with exactly half the field
