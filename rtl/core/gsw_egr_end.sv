@@ -46,6 +46,11 @@ module gsw_egr_end
     count_t    close_decl;  // its index is the one judged
     /* verilator lint_on UNUSEDSIGNAL */
     count_t    enq_close;
+    logic      reopen;
+    count_t    close_held;
+    count_t    close_prev_held;
+    count_t    decl_held;
+    count_t    decl_prev_held;
 
     // The count of an entry is not judged
     /* verilator lint_off UNUSEDSIGNAL */
@@ -67,6 +72,10 @@ module gsw_egr_end
       return '0;
     endfunction
 
+    function automatic count_t held(input count_t entry, input logic drop, input hdr_idx_t idx);
+      return (drop && (entry.idx == idx)) ? '0 : entry;
+    endfunction
+
     assign prog = prog_i[src];
 
     always_comb begin
@@ -81,8 +90,17 @@ module gsw_egr_end
       enq_now.cells = cells_of(enq_i[src].desc);
     end
 
-    assign close_decl = latest(enq_now, decl_q, decl_prev_q, close_now.idx);
-    assign enq_close  = latest(close_now, close_q, close_prev_q, enq_now.idx);
+    // The first cell of a TLP reopens its entry. Counts still held for that
+    // entry belong to the TLP before it and are dropped, or the close or
+    // enqueue of the new TLP would be judged against them.
+    assign reopen          = (prog != prog_prev_q) && (prog.cells_written == cell_cnt_t'(1));
+    assign close_held      = held(close_q, reopen, prog.idx);
+    assign close_prev_held = held(close_prev_q, reopen, prog.idx);
+    assign decl_held       = held(decl_q, reopen, prog.idx);
+    assign decl_prev_held  = held(decl_prev_q, reopen, prog.idx);
+
+    assign close_decl = latest(enq_now, decl_held, decl_prev_held, close_now.idx);
+    assign enq_close  = latest(close_now, close_held, close_prev_held, enq_now.idx);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -93,15 +111,11 @@ module gsw_egr_end
         decl_prev_q  <= '0;
         rec_q        <= '0;
       end else begin
-        prog_prev_q <= prog;
-        if (close_now.valid) begin
-          close_q      <= close_now;
-          close_prev_q <= close_q;
-        end
-        if (enq_now.valid) begin
-          decl_q      <= enq_now;
-          decl_prev_q <= decl_q;
-        end
+        prog_prev_q  <= prog;
+        close_q      <= close_now.valid ? close_now : close_held;
+        close_prev_q <= close_now.valid ? close_held : close_prev_held;
+        decl_q       <= enq_now.valid ? enq_now : decl_held;
+        decl_prev_q  <= enq_now.valid ? decl_held : decl_prev_held;
 
         // Record, the newer TLP first
         if (close_now.valid && close_decl.valid && (close_now.cells < close_decl.cells)) begin
