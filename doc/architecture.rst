@@ -414,7 +414,9 @@ its entry is enqueued, so each source keeps its last two closed lists and its
 last two enqueues, and a TLP is judged at whichever of the two events comes
 last. The record is dropped when its header entry is written, closed or
 enqueued again, so it never gives the count of an earlier TLP in the same
-entry. A TLP that neither the progress nor the record names is read to the
+entry. The held closes and enqueues of an entry are dropped in the same way
+when a new TLP writes its first cell in that entry, so the close of the
+entry's earlier TLP is never paired with the enqueue of the new one. A TLP that neither the progress nor the record names is read to the
 length of its descriptor, which is right for a complete list. The stop is
 therefore exact unless a source closes a second short list before an engine
 has finished reading the first.
