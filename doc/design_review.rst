@@ -224,8 +224,8 @@ the README and the known issues.
 |      | at cell 12, so a written count stored with   |           | progress no longer names the TLP, and an     | the assertions cell_read_written   |
 |      | the entry never reaches the engine, and the  |           | assertion checks that no cell past the count | and cell_sent_written. The record  |
 |      | stop again races the end status.             |           | is read.                                     | holds the last short TLP of each   |
-|      |                                              |           |                                              | source (known issue egress-short-  |
-|      |                                              |           |                                              | list)                              |
+|      |                                              |           |                                              | source (known issue                |
+|      |                                              |           |                                              | egress-short-list)                 |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | C5   | An in-order read engine holding an unstarted | high      | On leaving the ready state the engine        | vc_leave_issue; vc_leave_walk (VC1 |
 |      | VC1 record ahead of two VC0 writes stalls    |           | removes that VC's unstarted records as an    | disabled with 12 to 24 VC1 writes  |
