@@ -99,15 +99,15 @@ unit, because both are past 40,000 cells and have no size parameter. The units
 are listed in `syn/pnr.mk`, which also gives the reduced sizes at which the
 free maps (128 rows a bank), the buffer accounting (three of its eight
 partitions) and the data banks (128 bits of a cell) are laid out. The header
-store (39,166 cells) has no size parameter and is laid out at full size. A
-repeated unit is laid out once. Each unit is laid out, timed at both corners
-and proved equal to its RTL, from one configuration (`syn/pnr/config.mk`) and
-one SDC (`syn/gsw.sdc`), and the measured results below say which passed. A
-unit still past 40,000 cells is synthesized and reported as a failure. The
-one-read one-write RAMs over 4,096 bits are two copies of single-port fakeram
-macros with a table of the copy that holds each newest word (architecture
-1.9). The tools each step uses, and their versions, are listed in
-`tools/README.rst`.
+store (38,927 cells) is laid out at full size, and the end status of the queue
+manager as one of its eight partition units (`gsw_qm_fin_part`). A repeated
+unit is laid out once. Each unit is laid out, timed at both corners and proved
+equal to its RTL, from one configuration (`syn/pnr/config.mk`) and one SDC
+(`syn/gsw.sdc`), and the measured results below say which passed. A unit still
+past 40,000 cells is synthesized and reported as a failure. The one-read
+one-write RAMs over 4,096 bits are two copies of single-port fakeram macros
+with a table of the copy that holds each newest word (architecture 1.9). The
+tools each step uses, and their versions, are listed in `tools/README.rst`.
 
 The ports of a unit are timed against the virtual clock `clk_io` of
 `syn/gsw.sdc`, which the SDC creates with no latency, because a latency given
@@ -117,24 +117,24 @@ tree synthesis on, every step gives `clk_io` a source latency equal to the
 arrival of `clk_i` at the unit's registers, so a port is timed as if the
 neighbouring register sat behind the same tree. The timing report shows this
 latency as the clock network delay of `clk_io`. In `gsw_hdr_store`
-(`make pnr-gsw_hdr_store`, `pnr_port_paths.rpt`) an input path starts at
-341.0 ps on `clk_io` and ends at a register whose clock arrives at 311.2 ps at
+(`make pnr-gsw_hdr_store`, `pnr_port_paths.rpt`) the reset input starts at
+387.4 ps on `clk_io` and ends at a register whose clock arrives at 354.3 ps at
 WC. The latency is taken from the WC tree for both corners, so output hold at
-BC is judged pessimistically and met with hold buffers (known issue
-`port-hold`).
+BC is judged pessimistically and met with hold buffers, which the hold repair
+after the clock tree and after the global route may add up to half the cells
+of a unit (known issue `port-hold`).
 
 The logic of the slices outside the units is not laid out. `make pnr-glue`
 synthesizes each module that holds units with those units left as empty
-boxes, and counts the cells that remain. They are given below, as counted
-before the link store and the end status of `gsw_qm` became the units
-`gsw_qm_link` and `gsw_qm_fin`. `gsw_qm` has not been counted since.
+boxes, and counts the cells that remain. They were counted on this tree and
+are given below.
 
 | Module | Instances | Cells outside its units, each | Units inside |
 |---|---|---|---|
 | `gsw_port` | 8 | 3,047 | `gsw_dl_rx`, `gsw_link_ctrl`, `gsw_tl_rx`, `gsw_tl_tx`, `gsw_dl_tx` |
-| `gsw_core` | 1 | 1,150 | `gsw_buf`, `gsw_qm`, `gsw_egr_sched` (8), `gsw_egr_read` (8), `gsw_egr_end`, `gsw_egr_epoch`, `gsw_int_drain` |
+| `gsw_core` | 1 | 58 | `gsw_buf`, `gsw_qm`, `gsw_egr_sched` (8), `gsw_egr_read` (8), `gsw_egr_end`, `gsw_egr_epoch`, `gsw_int_drain` |
 | `gsw_buf` | 1 | 0 | `gsw_buf_ing` (8) and the other seven buffer units |
-| `gsw_qm` | 1 | not counted | `gsw_qm_order`, `gsw_qm_queues` (9), `gsw_qm_link`, `gsw_qm_fin` |
+| `gsw_qm` | 1 | 164 | `gsw_qm_order`, `gsw_qm_queues` (9), `gsw_qm_link`, `gsw_qm_fin_part` (8) |
 
 `make gate` runs the top-level test mem_write with one slice at a time as its
 synthesized netlist and the other two at RTL. The run starts from X, and a
@@ -161,15 +161,15 @@ that produced it; the targets are the statement of work's.
 | Egress beats carrying TLP bytes with Acks 1 us late | 99.38% (worst start) | at least 97% | `make test` (replay_window) |
 | Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC, also with reads from all seven drives | the same | `make test` (credit_example, credit_example_sources) |
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
-| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +240.8 ps (79,621 cells) | at least 0 | `make synth-gsw_ctrl` |
-| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +46.6 ps (69,902 cells) | at least 0 | `make synth-gsw_port` |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -328.7 ps on 264 endpoints (941,031 cells) | at least 0 | `make synth-gsw_core` |
+| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +240.8 ps (79,621 cells) | at least 0 | the synthesis of `make synth-gsw_ctrl`, run by `make gate-gsw_ctrl` |
+| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +46.6 ps with PORT_ID 0 (69,902 cells); -56.6 ps on 3 endpoints with PORT_ID 1, +35.2 ps or more with the other six | at least 0 | `make synth-gsw_port`; the other port numbers by the synthesis step of `make gate-gsw_port` |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -327.6 ps on 388 endpoints (938,109 cells) | at least 0 | the synthesis of `make synth-gsw_core`, run by `make gate-gsw_core` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model, 12-bit counts that wrap, rewinds walked over several cycles | 153,136 states, no error | no error | `make model` |
 | Planted faults | 43 rows: of those whose runs had ended when this was written, every one killed, proved equivalent or waived (faults 1 and 31), except faults 40, 41 and 44 on the new logic, which survive their tests and are listed | every one killed, proved or waived (two waivers at most) | `make mutants` |
 | Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 9 of 12 proved, all full (none bounded); buf_free, buf_free_b13 and fc_gate_limit undecided and listed | every proof complete | `make formal` |
-| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | 8 units routed with no violation, setup and hold met and proved equal to their RTL: `gsw_dl_rx`, `gsw_tl_tx`, `gsw_buf_discard`, `gsw_qm_order` and `gsw_buf_link` on this RTL, and `gsw_hdr_store`, `gsw_buf_acct` and `gsw_int_drain` on the single-port memories before the reset of their copy tables (the accounting also before its pipelining); the other units not laid out on this RTL | every unit | `make pnr-<unit>` |
-| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the core slice (941,031 cells) and the port slice (eight netlists, 560,421 cells) on this RTL; the control slice not run again | passes | `make gate-gsw_core`, `make gate-gsw_port` |
+| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | all 22 units routed with no open net and no violation, setup and hold met at WC and BC (worst setup +156.4 ps in `gsw_hdr_store`, worst hold +5.3 ps in `gsw_buf_discard`) and proved equal to their RTL, in one `make pnr` call; `gsw_egr_end` changed after that call and was laid out again alone with the same result (`make pnr-gsw_egr_end`) | every unit | `make pnr` |
+| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 560,421 cells), the core slice (939,304 cells) and the control slice (79,621 cells), within `make pnr`; the core slice run again after the change to `gsw_egr_end` | passes | `make gate` |
 | Line, branch and cover-point coverage of the RTL over the Verilator runs | not collected on this tree (97.6% of lines, 94.2% of branches and 68 of 68 cover points before this work) | 90%, 90%, every cover point | `make coverage` |
 
 Each top-level test runs from a four-state start and from a random start state,
