@@ -152,10 +152,11 @@ that produced it; the targets are the statement of work's.
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
 | Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.80% (worst port, worst start) | at least 97% | `make test` (throughput) |
-| Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | not collected on this tree (99.98% from a four-state start on the queue manager before the merge) (worst port, worst start) | none | `make test` (throughput_64b) |
-| Egress beats carrying TLP bytes, 512-byte writes from seven ports to port 3, then to port 0 | 99.55% to port 3 (the part to port 0 not collected on this tree) (worst egress, worst start) | none | `make test` (fanin_512) |
-| Egress beats carrying TLP bytes, one source streaming one-DW posted writes to one destination | 26.12%, one TLP every 7.00 cycles, measured before the successor register was merged; not collected on this tree (worst start) | none | `make test` (stream_1dw) |
-| Egress beats carrying TLP bytes, port 0 sending 64-byte writes to all seven downstream ports at once | 78.46% over a backlog of 17 writes a port, measured before the successor register was merged; not collected on this tree (worst port, worst start) | none | `make test` (fanout_64b) |
+| Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | 99.97% (worst port, worst start) | none | `make test` (throughput_64b) |
+| Egress beats carrying TLP bytes, 512-byte writes from seven ports to port 3, then to port 0 | 99.55% to each (worst egress, worst start) | none | `make test` (fanin_512) |
+| Egress beats carrying TLP bytes, one source streaming one-DW posted writes to one destination | 36.57%, one TLP every 5.00 cycles (worst start) | none | `make test` (stream_1dw) |
+| Spacing of TLP starts from one queue draining a backlog of one-DW and of 64-byte writes | 5.01 and 5.48 cycles (worst start) | at most the larger of five cycles and the link time of the TLP (5.00 and 5.48), architecture 1.6.1 | `make test` (queue_issue_rate) |
+| Egress beats carrying TLP bytes, port 0 sending 64-byte writes to all seven downstream ports at once | 78.46% over a backlog of 17 writes a port (worst port, worst start) | none | `make test` (fanout_64b) |
 | Zero-load latency, first ingress beat to first egress beat, payloads of 4, 64, 256 and 512 bytes | 36, 40, 45 and 44 cycles; 45 worst (worst start) | at most 48 | `make test` (latency) |
 | Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 99.08% (worst start) | at least 90% | `make test` (lcrc_throughput) |
 | Egress beats carrying TLP bytes with Acks 1 us late | 99.38% (worst start) | at least 97% | `make test` (replay_window) |
@@ -166,23 +167,28 @@ that produced it; the targets are the statement of work's.
 | Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -327.6 ps on 388 endpoints (938,109 cells) | at least 0 | the synthesis of `make synth-gsw_core`, run by `make gate-gsw_core` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model, 12-bit counts that wrap, rewinds walked over several cycles | 153,136 states, no error | no error | `make model` |
-| Planted faults | 43 rows: of those whose runs had ended when this was written, every one killed, proved equivalent or waived (faults 1 and 31), except faults 40, 41 and 44 on the new logic, which survive their tests and are listed | every one killed, proved or waived (two waivers at most) | `make mutants` |
-| Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 9 of 12 proved, all full (none bounded); buf_free, buf_free_b13 and fc_gate_limit undecided and listed | every proof complete | `make formal` |
+| Planted faults | 37 rows: 34 killed or proved equivalent, faults 1 and 31 waived, fault 40 survives and is listed | every one killed, proved or waived (two waivers at most) | `make mutants` |
+| Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 10 of 12 proved, all full (none bounded); buf_free and buf_free_b13 undecided and listed | every proof complete | `make formal` |
 | Layout of the port and buffer-and-queue slices, unit by unit, at both corners | all 22 units routed with no open net and no violation, setup and hold met at WC and BC (worst setup +156.4 ps in `gsw_hdr_store`, worst hold +5.3 ps in `gsw_buf_discard`) and proved equal to their RTL, in one `make pnr` call; `gsw_egr_end` changed after that call and was laid out again alone with the same result (`make pnr-gsw_egr_end`) | every unit | `make pnr` |
 | Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 560,421 cells), the core slice (939,304 cells) and the control slice (79,621 cells), within `make pnr`; the core slice run again after the change to `gsw_egr_end` | passes | `make gate` |
-| Line, branch and cover-point coverage of the RTL over the Verilator runs | not collected on this tree (97.6% of lines, 94.2% of branches and 68 of 68 cover points before this work) | 90%, 90%, every cover point | `make coverage` |
+| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.2% of 5,022 lines, 94.2% of 1,726 branches, 72 of 74 cover points (157 of 158 runs; the Verilator run of intx_swizzle leaves no file) | 90%, 90%, every cover point | `make coverage` |
 
 Each top-level test runs from a four-state start and from a random start state,
 and the worst of the two is given. The traffic figures and the worked example
-were measured in the simulator on this tree. `.ci/run` on a clean clone with an empty HOME passed lint, elaboration and the proofs as listed, and had passed every unit test and every top-level test that had ended in both simulators, except the runs that reached the 20-minute limit of a run on a machine loaded by other runs (the Verilator runs of hp_slot_events and err_messages, the four-state run of intx_swizzle, and the runs of planted faults 25 and 28), which are listed in the known issues; the run had not ended when this was written, so its count and time are not given.
-`make pnr` was run unit by unit (`make pnr-<unit>`)
-and `make gate` slice by slice, not in one call. The logic of the slices
-outside the units is not laid out.
+were measured in the simulator on this tree. `.ci/run` on a clean clone with an
+empty HOME ended with 482 passed and 0 failed after 86 minutes, past the hour
+aimed at. Six checks were reported as known issues: the two undecided proofs,
+planted fault 40, the Verilator run of intx_swizzle (which reached the
+20-minute limit of a run with no output), the coverage runs that lack its file,
+and the two cover points not hit. Two planted faults are waived.
+`make pnr` lays out every unit in one call and then runs `make gate`; the
+logic of the slices outside the units is not laid out.
 
-This tree is not release 1.0. The buffer-and-queue slice misses 450 MHz, the
-units changed by the timing work are not laid out again, three proofs are
-undecided and three planted faults on the new logic survive their tests, as
-the known issues state.
+This tree is not release 1.0. The buffer-and-queue slice misses 450 MHz in
+synthesis, the port slice misses it with PORT_ID 1, two proofs are undecided,
+planted fault 40 survives, two cover points are not hit, `.ci/run` takes longer
+than an hour, and the short-list weakness of the read engine remains, as the
+known issues state.
 
 ## Known issues
 
