@@ -40,6 +40,19 @@ module gsw_buf_free_props
 
   typedef logic [BANK_ROWS-1:0] row_map_t;
 
+  // Returns as the banks see them. This decode copies the design's own on
+  // purpose, so that staged_decode ties it to the per-bank decode below.
+  row_map_t [NUM_BANKS-1:0] bank_returned;
+
+  always_comb begin
+    bank_returned = '0;
+    for (int index = 0; index < NUM_FREE; index++) begin
+      if (ret_valid_i[index]) begin
+        bank_returned[ret_addr_i[index].bank][ret_addr_i[index].row] = 1'b1;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Interface rules
   // --------------------------------------------------------------------------
@@ -122,12 +135,21 @@ module gsw_buf_free_props
     row_map_t left_rows;
     logic     apart;
 
-    logic [GROUPS-1:0] summary;
+    logic [GROUPS-1:0]     summary;
+    logic [GROUPS-1:0]     summary_below;
+    logic [GROUPS-1:0]     summary_lowest;
+    logic [GROUP_ROWS-1:0] window_below;
+    logic [GROUP_ROWS-1:0] window_lowest;
 
     always_comb begin
       for (int group = 0; group < GROUPS; group++) begin
         summary[group] = |map_i[bank][group*GROUP_ROWS+:GROUP_ROWS];
       end
+      summary_below[0] = 1'b0;
+      for (int group = 1; group < GROUPS; group++) begin
+        summary_below[group] = summary_below[group-1] || summary_i[bank][group-1];
+      end
+      summary_lowest = summary_i[bank] & (~summary_i[bank] + 1'b1);
     end
 
     always_comb begin
@@ -137,6 +159,13 @@ module gsw_buf_free_props
           window_rows[group*GROUP_ROWS+:GROUP_ROWS] = window_i[bank];
         end
       end
+      // Rows below each window row
+      window_below[0] = 1'b0;
+      for (int position = 1; position < GROUP_ROWS; position++) begin
+        window_below[position] = window_below[position-1] || window_i[bank][position-1];
+      end
+      window_lowest = window_i[bank] & (~window_i[bank] + 1'b1);
+
       slot_rows = '0;
       apart     = 1'b1;
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -151,10 +180,12 @@ module gsw_buf_free_props
       left_rows = (map_i[bank] | window_rows) & ~(young_q | young_qq);
     end
 
+    `GSW_FV_ASSERT(staged_decode, bank_returned[bank] == staged)
     `GSW_FV_ASSERT(summary_of_map, summary_i[bank] == summary)
     `GSW_FV_ASSERT(window_any, window_any_i[bank] == (window_i[bank] != '0))
-    `GSW_FV_ASSERT(window_multi,
-                   window_multi_i[bank] == ((window_i[bank] & (window_i[bank] - 1'b1)) != '0))
+    `GSW_FV_ASSERT(window_multi, window_multi_i[bank] == ((window_i[bank] & window_below) != '0))
+    `GSW_FV_ASSERT(lowest_group, summary_lowest == (summary_i[bank] & ~summary_below))
+    `GSW_FV_ASSERT(lowest_row, window_lowest == (window_i[bank] & ~window_below))
     `GSW_FV_ASSERT(slots_in_order, ((slot_valid_i[bank] + 1'b1) & slot_valid_i[bank]) == '0)
     `GSW_FV_ASSERT(slots_apart, apart)
     `GSW_FV_ASSERT(never_taken_twice, !take_i[bank] || !held_q[offered_q])
@@ -180,6 +211,13 @@ module gsw_buf_free_props
     `GSW_FV_ASSERT(window_filled,
                    window_any_i[bank] || (map_i[bank] & ~young_q) == '0)
     `GSW_FV_ASSERT(shows_free_row, row_valid_o[bank] || left_rows == '0)
+
+    // Slots kept ahead of an old free row. Only an empty window lets the
+    // slots run down, and its rows are then all young, so an old row means
+    // one slot, and a second one behind an offered row that may be taken.
+    `GSW_FV_ASSERT(slot_for_old_row, slot_valid_i[bank][0] || left_rows == '0)
+    `GSW_FV_ASSERT(spare_for_offer,
+                   !offered_valid_q || slot_valid_i[bank][1] || left_rows == '0)
   end
 
 endmodule
