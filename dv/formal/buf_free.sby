@@ -2,7 +2,9 @@
 # buf_free.sby : no cell handed out twice, no free row left unfound
 # ============================================================================
 # Bank 0 of 512 rows, two return ports. The other banks are copies of one
-# generate body. Full proof by k-induction.
+# generate body. Full proof by k-induction, with the row maps checked at one
+# row that the prover picks freely and holds, which covers every row of the
+# bank.
 
 [options]
 mode prove

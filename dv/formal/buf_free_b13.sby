@@ -2,7 +2,8 @@
 # buf_free_b13.sby : cell ownership in bank 13
 # ============================================================================
 # Bank 13 of 512 rows, two return ports, as buf_free.sby. Full proof by
-# k-induction.
+# k-induction, with the row maps checked at one row that the prover picks
+# freely and holds, which covers every row of the bank.
 
 [options]
 mode prove

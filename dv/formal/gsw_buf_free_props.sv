@@ -40,6 +40,25 @@ module gsw_buf_free_props
 
   typedef logic [BANK_ROWS-1:0] row_map_t;
 
+  // Rows whose ownership is checked. The prover watches one row, picked
+  // freely and held for the whole trace, so that the induction is on that
+  // row alone, while simulation watches every row.
+  row_map_t watched;
+
+`ifdef FORMAL
+  // A register with no reset that keeps its value starts anywhere, so the
+  // prover treats its value as a free constant
+  logic [ROW_W-1:0] watched_row_q;
+
+  always_ff @(posedge clk_i) begin
+    watched_row_q <= watched_row_q;
+  end
+
+  assign watched = row_map_t'(1) << watched_row_q;
+`else
+  assign watched = '1;
+`endif
+
   // Returns as the banks see them. This decode copies the design's own on
   // purpose, so that staged_decode ties it to the per-bank decode below.
   row_map_t [NUM_BANKS-1:0] bank_returned;
@@ -174,13 +193,14 @@ module gsw_buf_free_props
         end
         for (int other = slot + 1; other < SLOTS; other++) begin
           apart &= !(slot_valid_i[bank][slot] && slot_valid_i[bank][other]
-                     && slot_row_i[bank][slot] == slot_row_i[bank][other]);
+                     && slot_row_i[bank][slot] == slot_row_i[bank][other]
+                     && watched[slot_row_i[bank][slot]]);
         end
       end
-      left_rows = (map_i[bank] | window_rows) & ~(young_q | young_qq);
+      left_rows = (map_i[bank] | window_rows) & ~(young_q | young_qq) & watched;
     end
 
-    `GSW_FV_ASSERT(staged_decode, bank_returned[bank] == staged)
+    `GSW_FV_ASSERT(staged_decode, ((bank_returned[bank] ^ staged) & watched) == '0)
     `GSW_FV_ASSERT(summary_of_map, summary_i[bank] == summary)
     `GSW_FV_ASSERT(window_any, window_any_i[bank] == (window_i[bank] != '0))
     `GSW_FV_ASSERT(window_multi, window_multi_i[bank] == ((window_i[bank] & window_below) != '0))
@@ -188,28 +208,32 @@ module gsw_buf_free_props
     `GSW_FV_ASSERT(lowest_row, window_lowest == (window_i[bank] & ~window_below))
     `GSW_FV_ASSERT(slots_in_order, ((slot_valid_i[bank] + 1'b1) & slot_valid_i[bank]) == '0)
     `GSW_FV_ASSERT(slots_apart, apart)
-    `GSW_FV_ASSERT(never_taken_twice, !take_i[bank] || !held_q[offered_q])
+    `GSW_FV_ASSERT(never_taken_twice,
+                   !take_i[bank] || !(held_q[offered_q] && watched[offered_q]))
     `GSW_FV_ASSERT(offer_is_row,
                    !offered_valid_q
                    || (slot_valid_i[bank][0] && (slot_row_i[bank][0] == offered_q)))
     `GSW_FV_ASSERT(held_not_free,
-                   (held_q & (staged | map_i[bank] | window_rows | slot_rows)) == '0)
-    `GSW_FV_ASSERT(staged_not_free, (staged & (map_i[bank] | window_rows | slot_rows)) == '0)
-    `GSW_FV_ASSERT(window_not_mapped, (window_rows & map_i[bank]) == '0)
-    `GSW_FV_ASSERT(slot_not_searched, (slot_rows & (map_i[bank] | window_rows)) == '0)
+                   (held_q & (staged | map_i[bank] | window_rows | slot_rows) & watched) == '0)
+    `GSW_FV_ASSERT(staged_not_free,
+                   (staged & (map_i[bank] | window_rows | slot_rows) & watched) == '0)
+    `GSW_FV_ASSERT(window_not_mapped, (window_rows & map_i[bank] & watched) == '0)
+    `GSW_FV_ASSERT(slot_not_searched,
+                   (slot_rows & (map_i[bank] | window_rows) & watched) == '0)
     `GSW_FV_ASSERT(cells_conserved,
-                   (held_q | staged | map_i[bank] | window_rows | slot_rows) == '1)
+                   (held_q | staged | map_i[bank] | window_rows | slot_rows | ~watched) == '1)
 
     // A row leaves the return stage into the map and can reach the window
     // a cycle later, but no slot before it is old
-    `GSW_FV_ASSERT(young_in_map, (young_q & ~map_i[bank]) == '0)
-    `GSW_FV_ASSERT(younger_searched, (young_qq & ~(map_i[bank] | window_rows)) == '0)
+    `GSW_FV_ASSERT(young_in_map, (young_q & ~map_i[bank] & watched) == '0)
+    `GSW_FV_ASSERT(younger_searched,
+                   (young_qq & ~(map_i[bank] | window_rows) & watched) == '0)
 
     // A free row is found again. A row in the map since the cycle before
     // keeps the window filled, and while the map or the window holds a row
     // that is no longer young, the bank offers a row.
     `GSW_FV_ASSERT(window_filled,
-                   window_any_i[bank] || (map_i[bank] & ~young_q) == '0)
+                   window_any_i[bank] || (map_i[bank] & ~young_q & watched) == '0)
     `GSW_FV_ASSERT(shows_free_row, row_valid_o[bank] || left_rows == '0)
 
     // Slots kept ahead of an old free row. Only an empty window lets the
