@@ -149,16 +149,17 @@ module gsw_core
   end
 
   // --------------------------------------------------------------------------
-  // End records of short TLPs
+  // Written counts of closed lists
   // --------------------------------------------------------------------------
-  end_rec_t [NUM_PORTS-1:0] end_rec;
+  cell_cnt_t [NUM_PORTS-1:0] end_cells;
 
   gsw_egr_end u_end (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .prog_i(prog),
-    .enq_i (enq),
-    .end_o (end_rec)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .prog_i      (prog),
+    .hdr_rd_i    (hdr_rd_req[NUM_PORTS-1:0]),
+    .hdr_rd_gnt_i(hdr_rd_gnt[NUM_PORTS-1:0]),
+    .end_o       (end_cells)
   );
 
   // --------------------------------------------------------------------------
@@ -241,7 +242,7 @@ module gsw_core
       .fin_query_o    (fin_query[port]),
       .fin_state_i    (fin_state[port]),
       .prog_i         (prog),
-      .end_i          (end_rec),
+      .end_i          (end_cells[port]),
       .hdr_rd_o       (hdr_rd_req[port]),
       .hdr_rd_gnt_i   (hdr_rd_gnt[port]),
       .hdr_rd_i       (hdr_rd_rsp[port]),

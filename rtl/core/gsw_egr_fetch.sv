@@ -24,7 +24,7 @@ module gsw_egr_fetch
 
   // Buffer
   input  ing_prog_t    [NUM_PORTS-1:0]    prog_i,
-  input  end_rec_t     [NUM_PORTS-1:0]    end_i,
+  input  cell_cnt_t                       end_i,  // count of the entry read a cycle before
   output hdr_rd_req_t                     hdr_rd_o,
   input  logic                            hdr_rd_gnt_i,
   input  hdr_rd_rsp_t                     hdr_rd_i,
@@ -57,13 +57,15 @@ module gsw_egr_fetch
   } addr_ent_t;
 
   typedef struct packed {
-    logic     valid;
-    logic     noread;
-    logic     skip;
-    vc_id_t   vc;
-    rec_ptr_t rec;
-    port_id_t src;
-    hdr_idx_t idx;
+    logic      valid;
+    logic      noread;
+    logic      skip;
+    vc_id_t    vc;
+    rec_ptr_t  rec;
+    port_id_t  src;
+    hdr_idx_t  idx;
+    logic      looked_up;
+    cell_cnt_t written;
   } hdr_tok_t;
 
   // ==========================================================================
@@ -84,8 +86,27 @@ module gsw_egr_fetch
   logic [CTX_W:0]   ctx_chase_left_q;
   logic       ctx_push;
   egr_ctx_t       ctx_push_val;
+  cell_cnt_t      ctx_written_q [CTX_DEPTH];
 
   assign hdr_granted = hdr_req_q.valid && (hdr_req_q.noread || hdr_rd_gnt_i);
+
+  // Written count of every TLP read
+  // An entry that the progress no longer names at the grant was closed before
+  // it, so the count looked up with the header read is final. Otherwise the
+  // count follows the progress for as long as it names the entry.
+  hdr_tok_t  grant_tok;
+  cell_cnt_t [BUF_RD_LATENCY-1:0] tok_written;
+
+  always_comb begin
+    grant_tok           = hdr_req_q;
+    grant_tok.looked_up = prog_i[hdr_req_q.src].idx != hdr_req_q.idx;
+    grant_tok.written   = prog_i[hdr_req_q.src].cells_written;
+    for (int stage = 0; stage < BUF_RD_LATENCY; stage++) begin
+      tok_written[stage] = count_of(prog_i[hdr_pipe_q[stage].src], hdr_pipe_q[stage].idx,
+                                    ((stage == 0) && hdr_pipe_q[0].looked_up)
+                                    ? end_i : hdr_pipe_q[stage].written);
+    end
+  end
 
   always_comb begin
     hdr_inflight = (CTX_W + 1)'(hdr_req_q.valid);
@@ -113,9 +134,10 @@ module gsw_egr_fetch
       hdr_req_q  <= '0;
       hdr_pipe_q <= '0;
     end else begin
-      hdr_pipe_q[0] <= hdr_granted ? hdr_req_q : '0;
+      hdr_pipe_q[0] <= hdr_granted ? grant_tok : '0;
       for (int stage = 1; stage < BUF_RD_LATENCY; stage++) begin
-        hdr_pipe_q[stage] <= hdr_pipe_q[stage-1];
+        hdr_pipe_q[stage]         <= hdr_pipe_q[stage-1];
+        hdr_pipe_q[stage].written <= tok_written[stage-1];
       end
       if (hdr_req_load) begin
         hdr_req_q.valid  <= 1'b1;
@@ -132,7 +154,9 @@ module gsw_egr_fetch
   end
 
   always_comb begin
-    hdr_tok_t tok;
+    /* verilator lint_off UNUSEDSIGNAL */
+    hdr_tok_t tok;  // its count goes to the context by itself
+    /* verilator lint_on UNUSEDSIGNAL */
     tok                 = hdr_pipe_q[BUF_RD_LATENCY-1];
     ctx_push            = tok.valid;
     ctx_push_val        = '0;
@@ -172,10 +196,9 @@ module gsw_egr_fetch
   logic       link_granted;
   logic       link_rsp;
   ing_prog_t  ch_prog;
-  end_rec_t   ch_end;
   logic       ch_named;
-  logic       ch_limited;
   logic       ch_complete;
+  logic       ch_listed;
   logic       ch_link_ready;
   logic       ch_push;
   logic       ch_done;
@@ -191,9 +214,7 @@ module gsw_egr_fetch
   assign ch_ctx    = ctx_q[ctx_ch_q];
   assign ch_active = ctx_chase_left_q != '0;
   assign ch_prog   = prog_i[ch_ctx.src];
-  assign ch_end    = end_i[ch_ctx.src];
   assign ch_named  = ch_prog.idx == ch_ctx.idx;
-  assign ch_limited = ch_named || (ch_end.valid && (ch_end.idx == ch_ctx.idx));
   assign ch_complete = !(ch_prog.active && ch_named);
 
   // The link entry of a group is written once the next group is complete.
@@ -204,16 +225,18 @@ module gsw_egr_fetch
   assign link_has_next  = link_next_base < (CELL_CNT_W + 1)'(ch_ctx.cells);
 
   // An ingress that ended early closed its list with one filler cell and
-  // wrote no link entry after it. The chase and the reads stop at its written
-  // count, from the source's progress and then from its end record.
-  assign ch_written     = (CELL_CNT_W + 1)'(ch_named ? ch_prog.cells_written : ch_end.cells);
-  assign ch_link_ready  = ch_complete ? (!ch_limited || (ch_written > link_next_base))
+  // wrote no link entry after it. Once the list is closed, the chase lists no
+  // cell and reads no link entry past its written count.
+  assign ch_written     = (CELL_CNT_W + 1)'(count_of(ch_prog, ch_ctx.idx,
+                                                    ctx_written_q[ctx_ch_q]));
+  assign ch_link_ready  = ch_complete ? (ch_written > link_next_base)
                                       : (ch_written >= link_group_end);
   assign link_issue     = ch_active && ch_loaded_q && !ch_next_valid_q && !link_req_q
                        && (link_pipe_q == '0) && link_has_next && ch_link_ready;
 
-  assign ch_push  = ch_active && ch_loaded_q && ch_grp_valid_q
-                 && (ch_cell_q < ch_ctx.cells) && !addr_full;
+  assign ch_listed = !ch_complete || ((CELL_CNT_W + 1)'(ch_cell_q) < ch_written);
+  assign ch_push   = ch_active && ch_loaded_q && ch_grp_valid_q && ch_listed
+                  && (ch_cell_q < ch_ctx.cells) && !addr_full;
   assign ch_cross = ch_push && (ch_cell_q[1:0] == 2'd3) && (ch_cell_q + 1'b1 < ch_ctx.cells);
   assign ch_done  = ch_active && ch_loaded_q && (ch_cell_q == ch_ctx.cells);
 
@@ -342,8 +365,7 @@ module gsw_egr_fetch
   logic       cell_load;
 
   assign cell_granted = cell_req_q && cell_rd_gnt_i;
-  assign rd_written   = cell_written(prog_i[addr_head.src], end_i[addr_head.src], addr_head.idx,
-                                     addr_head.number);
+  assign rd_written   = cell_written(prog_i[addr_head.src], addr_head.idx, addr_head.number);
 
   always_comb begin
     data_inflight = $bits(data_inflight)'(cell_req_q);
@@ -445,6 +467,14 @@ module gsw_egr_fetch
     if (ctx_push) begin
       ctx_q[ctx_wr_q] <= ctx_push_val;
     end
+    for (int slot = 0; slot < CTX_DEPTH; slot++) begin
+      if (ctx_push && (ctx_wr_q == CTX_W'(slot))) begin
+        ctx_written_q[slot] <= tok_written[BUF_RD_LATENCY-1];
+      end else begin
+        ctx_written_q[slot] <= count_of(prog_i[ctx_q[slot].src], ctx_q[slot].idx,
+                                        ctx_written_q[slot]);
+      end
+    end
   end
 
   assign ctx_valid_o  = ctx_count_q != '0;
@@ -469,10 +499,45 @@ module gsw_egr_fetch
               link_rd_o.valid && !link_rd_gnt_i && !restart_i |=> $stable(link_rd_o))
   `GSW_ASSERT(cell_request_held,
               cell_rd_o.valid && !cell_rd_gnt_i && !restart_i |=> $stable(cell_rd_o))
-  `GSW_ASSERT(cell_read_written,
-              !cell_granted
-              || cell_written(prog_i[cell_ent_q.src], end_i[cell_ent_q.src], cell_ent_q.idx,
-                              cell_ent_q.number))
   `GSW_ASSERT(cells_within_tlp, !ctx_valid_o || (ctx_o.cells <= CELL_CNT_W'(MAX_TLP_CELLS)))
+
+`ifndef SYNTHESIS
+  // Cells read and sent against the ingress
+  // The count of each close is kept here from the progress alone, apart from
+  // the count lookup and the counts followed above, so that a fault in those
+  // shows as a cell read or sent past the close.
+  cell_cnt_t closed_cells [NUM_PORTS][HDR_ENTRIES];
+  cell_cnt_t head_sent_q;
+  logic      read_in_list;
+  logic      sent_in_list;
+
+  always_ff @(posedge clk_i) begin
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      if (!prog_i[src].active) begin
+        closed_cells[src][prog_i[src].idx] <= prog_i[src].cells_written;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_sent_q <= '0;
+    end else if (restart_i || ctx_pop_i) begin
+      head_sent_q <= '0;
+    end else if (data_pop_i) begin
+      head_sent_q <= head_sent_q + 1'b1;
+    end
+  end
+
+  assign read_in_list = (prog_i[cell_ent_q.src].idx == cell_ent_q.idx)
+                        ? (prog_i[cell_ent_q.src].cells_written > cell_ent_q.number)
+                        : (closed_cells[cell_ent_q.src][cell_ent_q.idx] > cell_ent_q.number);
+  assign sent_in_list = (prog_i[ctx_o.src].idx == ctx_o.idx)
+                        ? (prog_i[ctx_o.src].cells_written > head_sent_q)
+                        : (closed_cells[ctx_o.src][ctx_o.idx] > head_sent_q);
+
+  `GSW_ASSERT(cell_read_before_close, !cell_granted || read_in_list)
+  `GSW_ASSERT(cell_sent_before_close, !data_pop_i || sent_in_list)
+`endif
 
 endmodule

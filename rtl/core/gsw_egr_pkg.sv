@@ -135,13 +135,6 @@ package gsw_egr_pkg;
     logic bad;
   } fin_state_t;
 
-  // Written count of the last TLP of a source whose cell list closed short
-  typedef struct packed {
-    logic      valid;
-    hdr_idx_t  idx;
-    cell_cnt_t cells;
-  } end_rec_t;
-
   // Cells a descriptor declares
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the length fields of the descriptor count here
@@ -153,18 +146,20 @@ package gsw_egr_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Cell of an entry that its source may have written. The source's progress
-  // gives the count while it names the entry, and the end record after that.
+  // Written count of an entry, from the progress while it names the entry and
+  // from the count held for it after that
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic cell_written(input ing_prog_t prog, input end_rec_t rec,
-                                        input hdr_idx_t idx, input cell_cnt_t number);
-    if (prog.idx == idx) begin
-      return prog.cells_written > number;
-    end
-    if (rec.valid && (rec.idx == idx)) begin
-      return rec.cells > number;
-    end
-    return 1'b1;
+  // The active flag of the progress is not judged here
+  function automatic cell_cnt_t count_of(input ing_prog_t prog, input hdr_idx_t idx,
+                                         input cell_cnt_t held);
+    return (prog.idx == idx) ? prog.cells_written : held;
+  endfunction
+
+  // Cell that the chase has listed and its source may have written. The chase
+  // lists a cell past the progress only while the list is still open.
+  function automatic logic cell_written(input ing_prog_t prog, input hdr_idx_t idx,
+                                        input cell_cnt_t number);
+    return (prog.idx != idx) || (prog.cells_written > number);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

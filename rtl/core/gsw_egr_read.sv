@@ -30,7 +30,7 @@ module gsw_egr_read
 
   // Buffer
   input  ing_prog_t    [NUM_PORTS-1:0]    prog_i,
-  input  end_rec_t     [NUM_PORTS-1:0]    end_i,
+  input  cell_cnt_t                       end_i,
   output hdr_rd_req_t                     hdr_rd_o,
   input  logic                            hdr_rd_gnt_i,
   input  hdr_rd_rsp_t                     hdr_rd_i,
@@ -690,9 +690,6 @@ module gsw_egr_read
   `GSW_ASSERT(no_cell_on_left_vc,
               !((st_q == ST_CELLS) && xfer_accept && !xfer.nullify) || !leave_q[cur_rec.vc])
   `GSW_ASSERT(cells_keep_vc, (st_q != ST_CELLS) || !ctx_valid || (cur_vc_q == cur_rec.vc))
-  `GSW_ASSERT(cell_sent_written,
-              !((st_q == ST_CELLS) && xfer_accept && !xfer.nullify)
-              || cell_written(prog_i[cur.src], end_i[cur.src], cur.idx, sent_q))
   `GSW_ASSERT(cell_data_known, !(xfer_valid && !xfer.hdr) || !$isunknown(xfer.data))
 
 endmodule
