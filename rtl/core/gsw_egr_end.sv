@@ -19,6 +19,7 @@ module gsw_egr_end
   output cell_cnt_t   [NUM_PORTS-1:0]   end_o
 );
 
+  localparam int unsigned KEPT_W = $clog2(MAX_TLP_CELLS);
   cell_cnt_t [NUM_PORTS-1:0] looked_up;
   cell_cnt_t [NUM_PORTS-1:0] end_q;
 
@@ -26,17 +27,16 @@ module gsw_egr_end
   // Count table of each source
   // ==========================================================================
   for (genvar src = 0; src < NUM_PORTS; src++) begin : g_src
-    cell_cnt_t [HDR_ENTRIES-1:0] written_q;
-    logic      [NUM_PORTS-1:0]   reader;
-    hdr_idx_t                    read_idx;
+    logic [HDR_ENTRIES-1:0][KEPT_W-1:0] written_q;
+    logic [NUM_PORTS-1:0]               reader;
+    hdr_idx_t                           read_idx;
+    logic [KEPT_W-1:0]                  kept;
 
-    // The entry the progress names always takes its count, so the entry holds
-    // the count of its last close as soon as the progress moves on. No valid
-    // bit is kept, because an entry is only looked up once its TLP is enqueued.
+    // The named entry takes the progress count every cycle
     always_ff @(posedge clk_i) begin
       for (int entry = 0; entry < HDR_ENTRIES; entry++) begin
         if (prog_i[src].idx == hdr_idx_t'(entry)) begin
-          written_q[entry] <= prog_i[src].cells_written;
+          written_q[entry] <= prog_i[src].cells_written[KEPT_W-1:0];
         end
       end
     end
@@ -52,9 +52,13 @@ module gsw_egr_end
       end
     end
 
-    assign looked_up[src] = written_q[read_idx];
+    // An entry holds the count of its last close once the progress moves on.
+    // A closed list has at least one cell, so a full list is kept as zero.
+    assign kept           = written_q[read_idx];
+    assign looked_up[src] = (kept == '0) ? CELL_CNT_W'(MAX_TLP_CELLS) : CELL_CNT_W'(kept);
 
     `GSW_ASSERT(one_reader, $onehot0(reader))
+    `GSW_ASSERT(count_within_tlp, prog_i[src].cells_written <= CELL_CNT_W'(MAX_TLP_CELLS))
   end
 
   // ==========================================================================
