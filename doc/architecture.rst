@@ -43,7 +43,7 @@ Ingress transaction layer             gsw_tl_rx, gsw_tl_route
 Egress transaction layer              gsw_tl_tx
 Shared buffer                         gsw_buf and its parts
 Ordering and queue manager            gsw_qm, gsw_qm_order
-Egress scheduler                      gsw_egr_sched, gsw_egr_read
+Egress scheduler                      gsw_egr_sched, gsw_egr_read, gsw_egr_end
 Configuration                         gsw_cfg_space, gsw_cfg_engine
 Management                            gsw_mgmt_axi
 Internal TLP source                   gsw_tlp_gen
@@ -398,28 +398,45 @@ of that egress rewinds its issue pointer to its head.
 
 The engine reads a cell only once the ingress has written it. An ingress that
 ends early closes the list with one filler cell and writes no link entry after
-it. While the source still names that TLP in its progress, the chase and the
-reads stop at the written count given there. Once the source has moved on to
-its next TLP, they stop at the count in the source's end record, so the stop
-does not wait for the end status, which reaches the engine only some cycles
-later and is queried for the TLP at the head alone. The beat that closes a
-nullified TLP carries no cell, because the engine's data FIFO may be empty at
-that point. An assertion in the read engine checks that no cell beyond the
-count known from the progress or the end record is read or sent.
+it. The chase of a closed list lists no cell and reads no link entry past the
+written count of the list, and a listed cell is read only once the source's
+progress shows it written. The beat that closes a nullified TLP carries no
+cell, because the engine's data FIFO may be empty at that point.
 
-Each source has one end record, shared by the engines. It holds the header
-entry and the written count of the last TLP of the source whose list closed
-with fewer cells than its descriptor declares. A list may close before or after
-its entry is enqueued, so each source keeps its last two closed lists and its
-last two enqueues, and a TLP is judged at whichever of the two events comes
-last. The record is dropped when its header entry is written, closed or
-enqueued again, so it never gives the count of an earlier TLP in the same
-entry. The held closes and enqueues of an entry are dropped in the same way
-when a new TLP writes its first cell in that entry, so the close of the
-entry's earlier TLP is never paired with the enqueue of the new one. A TLP that neither the progress nor the record names is read to the
-length of its descriptor, which is right for a complete list. The stop is
-therefore exact unless a source closes a second short list before an engine
-has finished reading the first.
+While the source's progress names the TLP, the count is taken from there. The
+end unit (gsw_egr_end) holds a table for each source with the count of the
+last close of every header entry, 2,048 counts in all. The entry that the
+progress names takes the progress count every cycle, so an entry holds the
+count of its last close from the cycle in which the progress moves on to the
+next TLP. A count is kept in four bits, because a closed list has at least one
+cell, and a list of 16 cells is kept as zero. The table needs neither a valid
+bit nor a clear, because an entry is reused only once its TLP has left every
+engine, and it is looked up only after its TLP is enqueued, when its first cell
+is written.
+
+A partition grants one header read a cycle, so each table has one read port,
+addressed by the entry of the granted read. The count reaches the engine a
+cycle after the grant, a cycle before the header. A TLP that the progress no
+longer names at the grant was closed before it, and the count looked up is
+final. For a TLP that the progress names at the grant, the engine follows the
+progress in each stage of its header read and in each of its four contexts for
+as long as the progress names the entry. Every count used after a close is
+therefore the count of that close, however many lists the source closes
+afterwards and however late the engine reads. The lookup adds no cycle to the
+main path.
+
+A record per source cannot give this, because a source may close any number of
+short lists before an engine reads the first. Counts kept per engine context
+alone miss the closes made before the header read, and a count carried in the
+list itself would widen the link and header stores.
+
+While the list is open, the chase lists only cells of complete groups: group 0,
+whose header entry is written once four cells are placed, and each later group
+once all four of its cells are written. Every listed cell therefore lies below
+the count at which the list will close, and the read of a listed cell waits
+only for the progress. The read engine checks every cell that it reads and
+sends against counts kept from the source's progress alone, apart from the
+table and the counts that the engine follows.
 
 When a VC leaves the ready state while the port stays in DL_Active (software
 clears VC1's enable), the engine removes the records of that VC and keeps the
