@@ -25,4 +25,22 @@ if [[ $init == random ]]; then
   options+=(+define+GSW_RANDOM_INIT --two-state="random:$seed" --two-state-module gsw_top)
 fi
 
+# Four-state runs keep their compiled testbench in SIM_CACHE, when it is set,
+# so that later runs of the same testbench only simulate. Each run locks a
+# folder of its own there for as long as it runs, because the simulator marks
+# an entry slow and compiles anew whenever two runs open it at once. The cache
+# is keyed on the sources and options, not on the seed or plusargs. Runs from
+# a random start compile every time, cache or not.
+if [[ $init == x && -n ${SIM_CACHE:-} ]]; then
+  mkdir -p "$SIM_CACHE"
+  for slot in {0..31}; do
+    exec 9> "$SIM_CACHE/$slot.lock"
+    if flock -n 9; then
+      options+=(--cache "$SIM_CACHE/$slot")
+      break
+    fi
+    exec 9>&-
+  done
+fi
+
 exec poppy "${options[@]}" "$@"
