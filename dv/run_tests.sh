@@ -71,9 +71,11 @@ longest_first "$vruns"
 # ----------------------------------------------------------------------------
 # Verilator builds, one per testbench, beside the simulator runs
 # ----------------------------------------------------------------------------
-# Verilator's gate optimisation and the C++ optimiser are left off. On the
-# tests' long coroutines the first took over ten minutes of a top-level build
-# and the second most of its compile, far more than the slower runs cost.
+# Verilator's gate optimisation is left off, because on the tests' long
+# coroutines it took over ten minutes of a top-level build. The per-cycle code
+# is compiled at -O1 and the set-up code at -O0. At -O0 the 17 runs of tb_buf
+# took 47 CPU seconds against 7, for a build of 110 against 229, and the
+# longest top-level runs met the 20-minute limit on a loaded machine.
 # The C++ files are compiled one by one, not in as many groups as there are
 # jobs. Grouped, the top-level build leaves a few units of tens of megabytes
 # to the end, and with two groups the compiler ran out of memory on one.
@@ -84,8 +86,8 @@ build_one() {
   rm -rf "$outdir/verilator/$top"
   mkdir -p "$outdir/verilator/$top"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -fno-gate -CFLAGS -O0 --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
-    -j "$jobs" \
+    -fno-gate --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j "$jobs" \
     --coverage-line --coverage-user \
     -Mdir "$outdir/verilator/$top" -F "$filelist" --top-module "$top" -o "$top" \
     > "$outdir/logs/verilator_build_$top.log" 2>&1 || status=$?
@@ -163,11 +165,16 @@ if [[ -s $vbuilds ]]; then
   vlanes=$!
 fi
 
+# The simulator keeps the compiled testbenches of the four-state runs here
+export SIM_CACHE=$outdir/sim_cache
+rm -rf "$SIM_CACHE"
+
 # The Verilator lanes hold the long path of the suite, so the simulator runs
 # yield to them and take the cores they leave
 start=$SECONDS
 nice -n 5 xargs -P "$sim_jobs" -L 1 bash -c 'run_one "$@"' _ < "$runs" > "$outdir/verdicts.txt"
 echo "Simulator runs: $((SECONDS - start)) s"
+rm -rf "$SIM_CACHE"
 
 if [[ -n $vlanes ]]; then
   wait "$vlanes"
