@@ -389,21 +389,8 @@ module gsw_egr_read
           end
         end
       end
-      ST_DISCARD: begin
-        if (discard_ready_i) begin
-          set_state_ptr    = rm_ptr_q;
-          set_state        = 1'b1;
-          set_state_val    = REC_REMOVED;
-          stream_ret.epoch        = rm_rec.epoch;
-          stream_ret.vc           = rm_rec.vc;
-          stream_ret.cls          = rm_rec.cls;
-          stream_ret.data_credits = rm_rec.entry.data_credits;
-          stream_ret.valid = rm_rec.consumed;
-          ctx_pop          = !restarted_q;
-        end
-      end
-      ST_HANDOFF: begin
-        if (handoff_ready_i) begin
+      ST_DISCARD, ST_HANDOFF: begin
+        if ((st_q == ST_DISCARD) ? discard_ready_i : handoff_ready_i) begin
           set_state_ptr    = rm_ptr_q;
           set_state        = 1'b1;
           set_state_val    = REC_REMOVED;
