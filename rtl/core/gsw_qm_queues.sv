@@ -58,6 +58,19 @@ module gsw_qm_queues
   localparam int unsigned FENCE_QUEUE = (UPSTREAM_PORT * NUM_VCS + FENCE_VC) * NUM_CLASSES
                                         + int'(CLASS_P);
 
+  // Same judgement as barrier_unmet, made of two compares with the ends of
+  // the window of unsettled broadcasts instead of a subtraction and a compare
+  function automatic logic fence_met(order_cnt_t barrier, order_cnt_t settled, order_cnt_t sent);
+    logic above_settled;
+    logic within_sent;
+    above_settled = barrier > settled;
+    within_sent   = barrier <= sent;
+    if (settled <= sent) begin
+      return !(above_settled && within_sent);
+    end
+    return !(above_settled || within_sent);
+  endfunction
+
   function automatic queue_idx_t queue_of(port_id_t src, vc_id_t vc, tlp_class_e cls);
     return QUEUE_W'((int'(src) * NUM_VCS + int'(vc)) * NUM_CLASSES + int'(cls));
   endfunction
@@ -128,43 +141,46 @@ module gsw_qm_queues
   // be fetched writes it directly, and a slot that it could not serve is
   // picked up by a retry. An answer carries the entry whose link was read
   // and is taken only by a slot that waits for the entry after it.
+  // The queue of the request, the retry and the answer is held one-hot, so
+  // that neither the retry request nor the answer decodes an index.
   link_fetch_t           fetch_q;
-  queue_idx_t            fetch_queue_q;
-  logic                  rsp_valid_q;
-  queue_idx_t            rsp_queue_q;
+  logic [NUM_QUEUES-1:0] fetch_hit_q;
+  logic [NUM_QUEUES-1:0] rsp_hit_q;
   hdr_idx_t              rsp_addr_q;
   logic                  fetch_free;
   logic                  fetch_granted;
 
-  queue_idx_t            issue_queue;
   logic [NUM_QUEUES-1:0] issue_fetch;
   hdr_idx_t [NUM_QUEUES-1:0] issue_addr_hit;
   hdr_idx_t              issue_addr;
   logic                  issue_needs_fetch;
 
   logic [NUM_QUEUES-1:0] retry_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_QUEUES-1:0] retry_gnt;  // index output is used instead
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [QUEUE_W-1:0]    retry_idx;
+  logic [NUM_QUEUES-1:0] retry_gnt;
   logic                  retry_valid;
   logic                  retry_take;
   link_fetch_t           retry_q;
-  queue_idx_t            retry_queue_q;
+  logic [NUM_QUEUES-1:0] retry_hit_q;
+  port_id_t              retry_src;
+  hdr_idx_t              retry_addr;
   hdr_idx_t              want_addr [NUM_QUEUES];
 
   assign fetch_granted = fetch_q.valid && fetch_gnt_i;
   assign fetch_free    = !fetch_q.valid || fetch_gnt_i;
   assign fetch_o       = fetch_q;
 
-  // Formed from the per-queue compares, not from a wide select
-  assign issue_queue       = queue_of(issue_i.src, issue_i.vc, issue_i.cls);
   assign issue_needs_fetch = |issue_fetch;
 
   always_comb begin
     issue_addr = '0;
+    retry_src  = '0;
+    retry_addr = '0;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       issue_addr = issue_addr | issue_addr_hit[queue];
+      if (retry_gnt[queue]) begin
+        retry_src  = retry_src | QUEUE_SRC[queue];
+        retry_addr = retry_addr | want_addr[queue];
+      end
     end
   end
 
@@ -175,9 +191,7 @@ module gsw_qm_queues
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       retry_req[queue] = ((cand_state_q[queue] == SLOT_FETCH)
                           || (succ_state_q[queue] == SLOT_FETCH))
-                      && !(fetch_q.valid && (fetch_queue_q == QUEUE_W'(queue)))
-                      && !(retry_q.valid && (retry_queue_q == QUEUE_W'(queue)))
-                      && !(rsp_valid_q && (rsp_queue_q == QUEUE_W'(queue)));
+                      && !fetch_hit_q[queue] && !retry_hit_q[queue] && !rsp_hit_q[queue];
     end
   end
 
@@ -191,24 +205,24 @@ module gsw_qm_queues
     .req_i      (retry_req),
     .advance_i  (retry_take),
     .gnt_o      (retry_gnt),
-    .gnt_idx_o  (retry_idx),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .gnt_idx_o  (),  // the one-hot grant selects
+    /* verilator lint_on PINCONNECTEMPTY */
     .gnt_valid_o(retry_valid)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_q       <= '0;
-      fetch_queue_q <= '0;
-      retry_q       <= '0;
-      retry_queue_q <= '0;
-      rsp_valid_q   <= 1'b0;
-      rsp_queue_q   <= '0;
-      rsp_addr_q    <= '0;
+      fetch_q     <= '0;
+      fetch_hit_q <= '0;
+      retry_q     <= '0;
+      retry_hit_q <= '0;
+      rsp_hit_q   <= '0;
+      rsp_addr_q  <= '0;
     end else begin
-      rsp_valid_q <= fetch_granted;
+      rsp_hit_q <= fetch_granted ? fetch_hit_q : '0;
       if (fetch_granted) begin
-        rsp_queue_q <= fetch_queue_q;
-        rsp_addr_q  <= fetch_q.addr;
+        rsp_addr_q <= fetch_q.addr;
       end
 
       if (fetch_free) begin
@@ -216,25 +230,31 @@ module gsw_qm_queues
           fetch_q.valid <= 1'b1;
           fetch_q.src   <= issue_i.src;
           fetch_q.addr  <= issue_addr;
-          fetch_queue_q <= issue_queue;
+          fetch_hit_q   <= issue_fetch;
         end else if (retry_q.valid) begin
-          fetch_q       <= retry_q;
-          fetch_queue_q <= retry_queue_q;
+          fetch_q     <= retry_q;
+          fetch_hit_q <= retry_hit_q;
         end else begin
           fetch_q.valid <= 1'b0;
+          fetch_hit_q   <= '0;
         end
       end
 
       if (retry_take) begin
         retry_q.valid <= 1'b1;
-        retry_q.src   <= QUEUE_SRC[retry_idx];
-        retry_q.addr  <= want_addr[retry_idx];
-        retry_queue_q <= retry_idx;
+        retry_q.src   <= retry_src;
+        retry_q.addr  <= retry_addr;
+        retry_hit_q   <= retry_gnt;
       end else if (fetch_free && !issue_needs_fetch) begin
         retry_q.valid <= 1'b0;
+        retry_hit_q   <= '0;
       end
     end
   end
+
+  `GSW_ASSERT(fetch_hit_onehot, fetch_q.valid ? $onehot(fetch_hit_q) : (fetch_hit_q == '0))
+  `GSW_ASSERT(retry_hit_onehot, retry_q.valid ? $onehot(retry_hit_q) : (retry_hit_q == '0))
+  `GSW_ASSERT(answer_hit_onehot, $onehot0(rsp_hit_q))
 
   // --------------------------------------------------------------------------
   // Per-queue update
@@ -260,7 +280,7 @@ module gsw_qm_queues
     assign do_issue  = issue_i.valid && names_queue(issue_i.src, issue_i.vc, issue_i.cls);
     assign do_retire = retire_i.valid && names_queue(retire_i.src, retire_i.vc, retire_i.cls);
     assign do_rewind = rewind_i.valid && names_queue(rewind_i.src, rewind_i.vc, rewind_i.cls);
-    assign do_answer = rsp_valid_q && (rsp_queue_q == QUEUE_W'(queue));
+    assign do_answer = rsp_hit_q[queue];
 
     assign issue_fetch[queue]    = do_issue && (succ_state_q[queue] == SLOT_FULL) && more_q[queue];
     assign issue_addr_hit[queue] = issue_fetch[queue] ? succ_q[queue].idx : '0;
@@ -281,6 +301,20 @@ module gsw_qm_queues
     logic        one_mid;
     logic        two_mid;
 
+    // The answer address is compared with every entry that can end up before
+    // a waiting slot, and the event only selects a result
+    logic        answer_after_last;
+    logic        answer_after_cand;
+    logic        rsp_is_last;
+    logic        rsp_is_cand;
+    logic        rsp_is_succ;
+    logic        rsp_is_rewound;
+
+    assign rsp_is_last    = last_q[queue] == rsp_addr_q;
+    assign rsp_is_cand    = cand_q[queue].idx == rsp_addr_q;
+    assign rsp_is_succ    = succ_q[queue].idx == rsp_addr_q;
+    assign rsp_is_rewound = rewind_i.entry.idx == rsp_addr_q;
+
     always_comb begin
       cand_mid       = cand_q[queue];
       cand_state_mid = cand_state_q[queue];
@@ -290,6 +324,8 @@ module gsw_qm_queues
       none_mid       = cand_state_q[queue] == SLOT_EMPTY;
       one_mid        = (cand_state_q[queue] != SLOT_EMPTY) && !follow_q[queue];
       two_mid        = follow_q[queue];
+      answer_after_last = rsp_is_last;
+      answer_after_cand = rsp_is_cand;
       // The walk runs newest first, so the rewound entry is the one just
       // before the candidate, which moves down to the successor
       if (do_rewind) begin
@@ -300,6 +336,7 @@ module gsw_qm_queues
         none_mid       = 1'b0;
         one_mid        = cand_state_q[queue] == SLOT_EMPTY;
         two_mid        = cand_state_q[queue] != SLOT_EMPTY;
+        answer_after_cand = rsp_is_rewound;
       end else if (do_issue) begin
         last_d         = cand_q[queue].idx;
         cand_mid       = succ_q[queue];
@@ -308,6 +345,8 @@ module gsw_qm_queues
         none_mid       = !follow_q[queue];
         one_mid        = follow_q[queue] && !more_q[queue];
         two_mid        = more_q[queue];
+        answer_after_last = rsp_is_cand;
+        answer_after_cand = rsp_is_succ;
       end
     end
 
@@ -322,9 +361,8 @@ module gsw_qm_queues
     qm_entry_t   succ_d;
     slot_state_e succ_state_d;
 
-    assign take_cand = do_answer && (cand_state_mid == SLOT_FETCH) && (last_d == rsp_addr_q);
-    assign take_succ = do_answer && (succ_state_mid == SLOT_FETCH)
-                    && (cand_mid.idx == rsp_addr_q);
+    assign take_cand = do_answer && (cand_state_mid == SLOT_FETCH) && answer_after_last;
+    assign take_succ = do_answer && (succ_state_mid == SLOT_FETCH) && answer_after_cand;
 
     // A waiting candidate whose barrier is met takes the retired count as its
     // barrier, so that it stays met however many posted requests pass it
@@ -370,12 +408,45 @@ module gsw_qm_queues
     // ------------------------------------------------------------------------
     logic [QCOUNT_W-1:0] count_d;
     logic [ISSUED_W-1:0] issued_d;
-    logic [QCOUNT_W-1:0] unissued_d;
+    logic [QCOUNT_W-1:0] unissued;
+    logic [1:0]          unissued_up;
+    logic                follow_d;
+    logic                more_d;
 
-    assign count_d    = count_q[queue] + QCOUNT_W'(do_enq) - QCOUNT_W'(do_retire);
-    assign issued_d   = issued_q[queue] + ISSUED_W'(do_issue) - ISSUED_W'(do_retire)
-                      - ISSUED_W'(do_rewind);
-    assign unissued_d = count_d - QCOUNT_W'(issued_d);
+    // Both neighbours of the count are formed from the register alone, so the
+    // retire decode only picks one
+    always_comb begin
+      count_d = count_q[queue];
+      if (do_enq && !do_retire) begin
+        count_d = count_q[queue] + 1'b1;
+      end else if (!do_enq && do_retire) begin
+        count_d = count_q[queue] - 1'b1;
+      end
+    end
+
+    assign issued_d = issued_q[queue] + ISSUED_W'(do_issue) - ISSUED_W'(do_retire)
+                    - ISSUED_W'(do_rewind);
+
+    // A retire takes one from both counts and leaves the unissued entries, so
+    // the flags follow from the registered count and the other events
+    assign unissued    = count_q[queue] - QCOUNT_W'(issued_q[queue]);
+    assign unissued_up = 2'(do_enq) + 2'(do_rewind);
+
+    always_comb begin
+      if (do_issue) begin
+        unique case (unissued_up)
+          2'd0:    {follow_d, more_d} = {unissued > QCOUNT_W'(2), unissued > QCOUNT_W'(3)};
+          2'd1:    {follow_d, more_d} = {unissued > QCOUNT_W'(1), unissued > QCOUNT_W'(2)};
+          default: {follow_d, more_d} = {unissued > QCOUNT_W'(0), unissued > QCOUNT_W'(1)};
+        endcase
+      end else begin
+        unique case (unissued_up)
+          2'd0:    {follow_d, more_d} = {unissued > QCOUNT_W'(1), unissued > QCOUNT_W'(2)};
+          2'd1:    {follow_d, more_d} = {unissued > QCOUNT_W'(0), unissued > QCOUNT_W'(1)};
+          default: {follow_d, more_d} = {1'b1, unissued > QCOUNT_W'(0)};
+        endcase
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -392,8 +463,8 @@ module gsw_qm_queues
       end else begin
         count_q[queue]      <= count_d;
         issued_q[queue]     <= issued_d;
-        follow_q[queue]     <= unissued_d > QCOUNT_W'(1);
-        more_q[queue]       <= unissued_d > QCOUNT_W'(2);
+        follow_q[queue]     <= follow_d;
+        more_q[queue]       <= more_d;
         if (do_enq) begin
           tail_q[queue] <= enq_entry[SRC].idx;
         end
@@ -413,17 +484,52 @@ module gsw_qm_queues
     if ((ENGINE != UPSTREAM_PORT) && (ENGINE < NUM_PORTS) && (queue == FENCE_QUEUE))
     begin : g_fence
       logic fence_open_q;
+      logic fence_open_d;
+      logic met_cand;
+      logic met_succ;
+      logic met_rewound;
+      logic met_answer;
+      logic met_enq;
+      logic met_mid;
 
       // The settled count is taken a cycle early, which can only hold the
       // fence a cycle longer, because it never decreases. The tag is judged
       // like a barrier so that the compare survives the 12-bit wrap.
+      // Every entry that can become the candidate is judged at once, and the
+      // events of the cycle select the result, so the link store answer
+      // passes two compares and a mux.
+      assign met_cand    = fence_met(cand_q[queue].barrier, fence_cnt_i, bcast_cnt_i);
+      assign met_succ    = fence_met(succ_q[queue].barrier, fence_cnt_i, bcast_cnt_i);
+      assign met_rewound = fence_met(rewind_i.entry.barrier, fence_cnt_i, bcast_cnt_i);
+      assign met_answer  = fence_met(fetch_data_i.barrier, fence_cnt_i, bcast_cnt_i);
+      assign met_enq     = fence_met(enq_entry[SRC].barrier, fence_cnt_i, bcast_cnt_i);
+
+      always_comb begin
+        met_mid = met_cand;
+        if (do_rewind) begin
+          met_mid = met_rewound;
+        end else if (do_issue) begin
+          met_mid = met_succ;
+        end
+
+        fence_open_d = met_mid;
+        if (do_enq && none_mid) begin
+          fence_open_d = met_enq;
+        end else if (take_cand) begin
+          fence_open_d = met_answer;
+        end
+      end
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           fence_open_q <= 1'b0;
         end else begin
-          fence_open_q <= !barrier_unmet(cand_d.barrier, fence_cnt_i, bcast_cnt_i);
+          fence_open_q <= fence_open_d;
         end
       end
+
+      `GSW_ASSERT(fence_judges_candidate,
+                  fence_open_d == !barrier_unmet(cand_d.barrier, fence_cnt_i, bcast_cnt_i))
 
       assign fence_open = fence_open_q;
 
@@ -442,10 +548,6 @@ module gsw_qm_queues
     // ------------------------------------------------------------------------
     // Assertions on the queue state
     // ------------------------------------------------------------------------
-    logic [QCOUNT_W-1:0] unissued;
-
-    assign unissued = count_q[queue] - QCOUNT_W'(issued_q[queue]);
-
     `GSW_ASSERT(occupancy_in_range,
                 !(do_enq && !do_retire && (count_q[queue] == QCOUNT_W'(HDR_ENTRIES)))
                 && !(do_retire && ((count_q[queue] == '0) || (issued_q[queue] == '0)))
