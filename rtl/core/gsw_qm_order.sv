@@ -124,9 +124,10 @@ module gsw_qm_order
                 uniform_q[src][dest][vc] <= 1'b0;
               end
             end
-            if (bump_ret || bump_settle) begin
-              ret_cnt_q[src][dest][vc] <= ret_cnt_q[src][dest][vc]
-                                        + ORDER_CNT_W'(bump_ret) + ORDER_CNT_W'(bump_settle);
+            if (bump_ret && bump_settle) begin
+              ret_cnt_q[src][dest][vc] <= ret_cnt_q[src][dest][vc] + ORDER_CNT_W'(2);
+            end else if (bump_ret || bump_settle) begin
+              ret_cnt_q[src][dest][vc] <= ret_cnt_q[src][dest][vc] + 1'b1;
             end
           end
         end
