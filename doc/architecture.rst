@@ -108,8 +108,11 @@ every write while no bank is full. A write that finds none waits in a
 four-cell FIFO of its port and is granted ahead of reads next cycle. The wait
 is counted.
 
-The matching reads registers only, and its result is registered before it
-reaches a bank. Reads and writes for one bank access are therefore decided
+The bank order advances by one odd-even transposition step a cycle and is
+also held as a matrix of bank pairs. The matching ranks each bank by counting
+the banks above it in that matrix, so the order is never decoded or permuted
+on the matching path. The matching reads registers only, and its result is
+registered before it reaches a bank. Reads and writes for one bank access are therefore decided
 together, one cycle ahead, on one claim vector, so a bank never sees both.
 The bank pipeline is given below for a request presented in cycle *n*.
 

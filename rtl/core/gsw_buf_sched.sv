@@ -50,22 +50,69 @@ module gsw_buf_sched
 
   // One odd-even transposition step per cycle keeps the bank order close to
   // sorted by free rows. The order is only a preference, so a stale step is harmless.
-  logic [NUM_BANKS-1:0][BANK_W-1:0] order_q;
-  logic                             phase_q;
+  logic [NUM_BANKS-1:0][BANK_W-1:0]    order_q;
+  logic                                phase_q;
+  logic [NUM_BANKS-2:0]                swap;
+
+  always_comb begin
+    for (int pos = 0; pos + 1 < NUM_BANKS; pos++) begin
+      swap[pos] = (pos % 2) == int'(phase_q)
+                  && free_rows_i[order_q[pos]] < free_rows_i[order_q[pos+1]];
+    end
+  end
+
+  // The same order is kept as a matrix of bank pairs, with ahead_q[b][c] set
+  // while bank c ranks above bank b. The matching counts along one row per
+  // bank, so no bank number is decoded or permuted between these registers
+  // and the grants.
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] ahead_q;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] order_is;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] behind_is;
+  logic [NUM_BANKS-1:0]                moves_down;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] passed;
+
+  always_comb begin
+    for (int pos = 0; pos < NUM_BANKS; pos++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        order_is[pos][bank] = order_q[pos] == BANK_W'(bank);
+      end
+    end
+    moves_down = '0;
+    behind_is  = '0;
+    for (int pos = 0; pos + 1 < NUM_BANKS; pos++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        moves_down[bank] |= swap[pos] && order_is[pos][bank];
+        behind_is[bank]  |= order_is[pos][bank] ? order_is[pos+1] : '0;
+      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      passed[bank] = moves_down[bank] ? behind_is[bank] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int pos = 0; pos < NUM_BANKS; pos++) begin
         order_q[pos] <= BANK_W'(pos);
       end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int peer = 0; peer < NUM_BANKS; peer++) begin
+          ahead_q[bank][peer] <= peer < bank;
+        end
+      end
       phase_q <= 1'b0;
     end else begin
       phase_q <= !phase_q;
       for (int pos = 0; pos + 1 < NUM_BANKS; pos++) begin
-        if ((pos % 2) == int'(phase_q)
-            && free_rows_i[order_q[pos]] < free_rows_i[order_q[pos+1]]) begin
+        if (swap[pos]) begin
           order_q[pos]   <= order_q[pos+1];
           order_q[pos+1] <= order_q[pos];
+        end
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int peer = 0; peer < NUM_BANKS; peer++) begin
+          ahead_q[bank][peer] <= (ahead_q[bank][peer] || passed[bank][peer])
+                                 && !passed[peer][bank];
         end
       end
     end
@@ -105,114 +152,96 @@ module gsw_buf_sched
   // Write matching
   // ==========================================================================
 
-  // Claims, rows and tails are compared against the registered rank order
-  // and the tail banks directly, so neither waits for a bank decode and a
-  // permutation behind it.
+  // Bank states of this cycle. A free bank can be written and holds no tail.
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] tail_is;
   logic [NUM_BANKS-1:0]                tail_here;
+  logic [NUM_BANKS-1:0]                reuse_here;
+  logic [NUM_BANKS-1:0]                avail;
+  logic [NUM_BANKS-1:0]                free;
+  logic [NUM_BANKS-1:0]                other;
+  logic [NUM_BANKS-1:0]                avail_tail;
+  logic [NUM_BANKS-1:0]                other_tail;
   logic [NUM_PORTS-1:0]                tail_ok;
   logic [NUM_PORTS-1:0]                is_tail;
   logic [NUM_PORTS-1:0]                reuse;
   logic [NUM_PORTS-1:0]                fresh;
   logic [NUM_PORTS-1:0]                is_plain;
-  logic [NUM_BANKS-1:0]                claimed_s;
-  logic [NUM_BANKS-1:0]                rows_s;
-  logic [NUM_BANKS-1:0]                tail_here_s;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] tail_at_s;
-  logic [NUM_BANKS-1:0]                avail_s;
-  logic [NUM_BANKS-1:0]                free_s;
-  logic [NUM_BANKS-1:0]                other_s;
 
   always_comb begin
     tail_here = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (tail_valid_i[port]) begin
-        tail_here[tail_bank_i[port]] = 1'b1;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        tail_is[port][bank] = tail_valid_i[port] && tail_bank_i[port] == BANK_W'(bank);
       end
+      tail_here |= tail_is[port];
     end
+    avail = row_valid_i & (writes_first ? '1 : ~claimed);
     for (int port = 0; port < NUM_PORTS; port++) begin
-      logic tail_claimed;
-      tail_claimed = 1'b0;
-      for (int reader = 0; reader < NUM_PORTS; reader++) begin
-        tail_claimed |= cell_rd_i[reader].valid && cell_rd_i[reader].addr.bank == tail_bank_i[port];
-      end
-      tail_ok[port] = tail_valid_i[port] && row_valid_i[tail_bank_i[port]]
-                      && (writes_first || !tail_claimed);
+      tail_ok[port] = |(tail_is[port] & avail);
     end
     is_tail  = wr_valid_i & wr_tail_i;
     reuse    = is_tail & tail_ok;
     fresh    = is_tail & ~tail_ok;
     is_plain = wr_valid_i & ~wr_tail_i;
-  end
-
-  always_comb begin
-    for (int pos = 0; pos < NUM_BANKS; pos++) begin
-      logic reuse_at;
-      claimed_s[pos]   = 1'b0;
-      tail_here_s[pos] = 1'b0;
-      reuse_at         = 1'b0;
-      rows_s[pos]      = row_valid_i[order_q[pos]];
-      for (int reader = 0; reader < NUM_PORTS; reader++) begin
-        claimed_s[pos] |= cell_rd_i[reader].valid && cell_rd_i[reader].addr.bank == order_q[pos];
-      end
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        tail_at_s[port][pos] = tail_valid_i[port] && tail_bank_i[port] == order_q[pos];
-        tail_here_s[pos]    |= tail_at_s[port][pos];
-        reuse_at            |= reuse[port] && tail_at_s[port][pos];
-      end
-      avail_s[pos] = rows_s[pos] && (writes_first || !claimed_s[pos]);
-      free_s[pos]  = avail_s[pos] && !tail_here_s[pos];
-      other_s[pos] = avail_s[pos] && !reuse_at;
+    reuse_here = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      reuse_here |= reuse[port] ? tail_is[port] : '0;
     end
+    free       = avail & ~tail_here;
+    other      = avail & ~reuse_here;
+    avail_tail = avail & tail_here;
+    other_tail = other & tail_here;
   end
 
-  // Prefix counts, one popcount tree per position to keep the depth logarithmic
+  // Counts over the banks ranked above each bank
   pos_cnt_t [NUM_BANKS-1:0] pre_free;
   pos_cnt_t [NUM_BANKS-1:0] pre_avail;
   pos_cnt_t [NUM_BANKS-1:0] pre_other;
+  pos_cnt_t [NUM_BANKS-1:0] pre_avail_tail;
+  pos_cnt_t [NUM_BANKS-1:0] pre_other_tail;
   pos_cnt_t                 free_total;
   wr_cnt_t                  fresh_count;
   wr_cnt_t                  tail_count;
 
   always_comb begin
-    for (int pos = 0; pos < NUM_BANKS; pos++) begin
-      logic [NUM_BANKS-1:0] below;
-      below          = (NUM_BANKS'(1) << pos) - 1'b1;
-      pre_free[pos]  = pos_cnt_t'($countones(free_s & below));
-      pre_avail[pos] = pos_cnt_t'($countones(avail_s & below));
-      pre_other[pos] = pos_cnt_t'($countones(other_s & below));
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      pre_free[bank]       = pos_cnt_t'($countones(free & ahead_q[bank]));
+      pre_avail[bank]      = pos_cnt_t'($countones(avail & ahead_q[bank]));
+      pre_other[bank]      = pos_cnt_t'($countones(other & ahead_q[bank]));
+      pre_avail_tail[bank] = pos_cnt_t'($countones(avail_tail & ahead_q[bank]));
+      pre_other_tail[bank] = pos_cnt_t'($countones(other_tail & ahead_q[bank]));
     end
-    free_total  = pos_cnt_t'($countones(free_s));
+    free_total  = pos_cnt_t'($countones(free));
     fresh_count = wr_cnt_t'($countones(fresh));
     tail_count  = wr_cnt_t'($countones(is_tail));
   end
 
   // Every tail-creating write takes a tail-free bank when there are enough,
-  // otherwise writes that can reuse their own tail bank do so
-  logic                     all_free;
-  pos_cnt_t                 tail_taken;
-  logic [NUM_BANKS-1:0]     rest_s;
-  pos_cnt_t [NUM_BANKS-1:0] rest_rank;
+  // otherwise writes that can reuse their own tail bank do so. Both cases are
+  // matched in full and all_free picks one at the end, because the total
+  // count is as deep as the counts it would otherwise gate.
+  logic                 all_free;
+  logic [NUM_BANKS-1:0] taken_all;
+  logic [NUM_BANKS-1:0] taken_fresh;
+  logic [NUM_BANKS-1:0] rest_all;
+  logic [NUM_BANKS-1:0] rest_fresh;
 
-  assign all_free   = free_total >= pos_cnt_t'(tail_count);
-  assign tail_taken = all_free ? pos_cnt_t'(tail_count) : pos_cnt_t'(fresh_count);
+  assign all_free = free_total >= pos_cnt_t'(tail_count);
 
   always_comb begin
-    for (int pos = 0; pos < NUM_BANKS; pos++) begin
-      logic     taken;
-      pos_cnt_t taken_below;
-      taken          = free_s[pos] && (pre_free[pos] < tail_taken);
-      taken_below    = (pre_free[pos] < tail_taken) ? pre_free[pos] : tail_taken;
-      if (all_free) begin
-        rest_s[pos]    = avail_s[pos] && !taken;
-        rest_rank[pos] = pre_avail[pos] - taken_below;
-      end else begin
-        rest_s[pos]    = other_s[pos] && !taken;
-        rest_rank[pos] = pre_other[pos] - taken_below;
-      end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      taken_all[bank]   = pre_free[bank] < pos_cnt_t'(tail_count);
+      taken_fresh[bank] = pre_free[bank] < pos_cnt_t'(fresh_count);
+      rest_all[bank]    = avail[bank] && !(free[bank] && taken_all[bank]);
+      rest_fresh[bank]  = other[bank] && !(free[bank] && taken_fresh[bank]);
     end
   end
 
-  // Writer positions
+  // Writer banks. A plain write takes the rest bank whose rank among the rest
+  // equals its index. While a bank has fewer free banks above it than taken
+  // writes, every free bank above it is taken and its rank is the count of
+  // tail banks above. Past that point the rank is the full count less the
+  // taken writes, which are added to the index to keep a subtractor off the path.
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] pick;
   logic [NUM_PORTS-1:0]                own_bank;
 
@@ -221,26 +250,29 @@ module gsw_buf_sched
       logic [NUM_PORTS-1:0] lower;
       pos_cnt_t             tail_index;
       pos_cnt_t             plain_index;
+      pos_cnt_t             past_all;
+      pos_cnt_t             past_fresh;
       lower       = (NUM_PORTS'(1) << port) - 1'b1;
       tail_index  = fresh[port] ? pos_cnt_t'($countones(fresh & lower))
                                 : pos_cnt_t'(fresh_count) + pos_cnt_t'($countones(reuse & lower));
       plain_index = pos_cnt_t'($countones(is_plain & lower));
+      past_all    = plain_index + pos_cnt_t'(tail_count);
+      past_fresh  = plain_index + pos_cnt_t'(fresh_count);
       own_bank[port] = reuse[port] && !all_free;
-      for (int pos = 0; pos < NUM_BANKS; pos++) begin
-        pick[port][pos] = (is_tail[port] && !own_bank[port] && free_s[pos]
-                           && pre_free[pos] == tail_index)
-                          || (is_plain[port] && rest_s[pos] && rest_rank[pos] == plain_index);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        logic tail_pick;
+        logic match_all;
+        logic match_fresh;
+        tail_pick   = is_tail[port] && !own_bank[port] && free[bank]
+                      && pre_free[bank] == tail_index;
+        match_all   = taken_all[bank] ? pre_avail_tail[bank] == plain_index
+                                      : pre_avail[bank] == past_all;
+        match_fresh = taken_fresh[bank] ? pre_other_tail[bank] == plain_index
+                                        : pre_other[bank] == past_fresh;
+        pick[port][bank] = tail_pick
+                           || (is_plain[port] && (all_free ? rest_all[bank] && match_all
+                                                           : rest_fresh[bank] && match_fresh));
       end
-    end
-  end
-
-  // Rows are looked up per rank position beside the matching, so the row
-  // select does not wait for the bank number
-  logic [NUM_BANKS-1:0][ROW_W-1:0] row_s;
-
-  always_comb begin
-    for (int pos = 0; pos < NUM_BANKS; pos++) begin
-      row_s[pos] = next_row_i[order_q[pos]];
     end
   end
 
@@ -249,16 +281,16 @@ module gsw_buf_sched
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      logic [BANK_W-1:0] bank;
+      logic [BANK_W-1:0] bank_sel;
       logic [ROW_W-1:0]  row;
-      bank = own_bank[port] ? tail_bank_i[port] : '0;
-      row  = own_bank[port] ? next_row_i[tail_bank_i[port]] : '0;
-      for (int pos = 0; pos < NUM_BANKS; pos++) begin
-        bank |= pick[port][pos] ? order_q[pos] : '0;
-        row  |= pick[port][pos] ? row_s[pos] : '0;
+      bank_sel = own_bank[port] ? tail_bank_i[port] : '0;
+      row      = own_bank[port] ? next_row_i[tail_bank_i[port]] : '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        bank_sel |= pick[port][bank] ? BANK_W'(bank) : '0;
+        row      |= pick[port][bank] ? next_row_i[bank] : '0;
       end
       gnt[port]           = own_bank[port] || (|pick[port]);
-      gnt_addr[port].bank = bank;
+      gnt_addr[port].bank = bank_sel;
       gnt_addr[port].row  = row;
     end
   end
@@ -277,41 +309,15 @@ module gsw_buf_sched
   logic [NUM_BANKS-1:0]                read_now;
   logic [NUM_BANKS-1:0][ROW_W-1:0]     read_row;
 
-  // Bank hits are formed from the rank positions and the registered order,
-  // not from the encoded bank number, to keep the decode off the matching
-  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] order_is;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] tail_is;
-
   always_comb begin
-    for (int pos = 0; pos < NUM_BANKS; pos++) begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        order_is[pos][bank] = order_q[pos] == BANK_W'(bank);
-      end
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        tail_is[port][bank] = tail_bank_i[port] == BANK_W'(bank);
-      end
-    end
-  end
-
-  always_comb begin
-    bank_hit = '0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        bank_hit[bank][port] = own_bank[port] && tail_is[port][bank];
-        for (int pos = 0; pos < NUM_BANKS; pos++) begin
-          bank_hit[bank][port] |= pick[port][pos] && order_is[pos][bank];
-        end
-      end
-    end
     take   = '0;
     writer = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      take[bank] = |bank_hit[bank];
       for (int port = 0; port < NUM_PORTS; port++) begin
-        writer[bank] |= bank_hit[bank][port] ? PORT_W'(port) : '0;
+        bank_hit[bank][port] = pick[port][bank] || (own_bank[port] && tail_is[port][bank]);
+        writer[bank]        |= bank_hit[bank][port] ? PORT_W'(port) : '0;
       end
+      take[bank] = |bank_hit[bank];
     end
   end
 
@@ -384,6 +390,19 @@ module gsw_buf_sched
     `GSW_ASSERT(grant_only_valid, !gnt[port] || wr_valid_i[port])
     `GSW_ASSERT(grant_hits_bank, !gnt[port] || bank_hit[gnt_addr[port].bank][port])
     `GSW_ASSERT(read_grant_requested, !cell_rd_gnt_o[port] || cell_rd_i[port].valid)
+  end
+
+  for (genvar pos = 0; pos < NUM_BANKS; pos++) begin : g_rank
+    logic [NUM_BANKS-1:0] above;
+
+    always_comb begin
+      above = '0;
+      for (int upper = 0; upper < pos; upper++) begin
+        above[order_q[upper]] = 1'b1;
+      end
+    end
+
+    `GSW_ASSERT(rank_matches_order, ahead_q[order_q[pos]] == above)
   end
 
   `GSW_ASSERT(tails_distinct, $countones(tail_valid_i) == $countones(tail_here))
