@@ -33,8 +33,15 @@ module gsw_hdr_store
   output hdr_rd_rsp_t                    walk_rd_o
 );
 
-  localparam int unsigned READERS = NUM_ENGINES + 1;
-  localparam int unsigned ENTRY_W = $bits(tlp_desc_t) + $bits(group_t);
+  localparam int unsigned READERS    = NUM_ENGINES + 1;
+  localparam int unsigned ENTRY_W    = $bits(tlp_desc_t) + $bits(group_t);
+  localparam int unsigned MAP_CHUNK  = 16;
+  localparam int unsigned MAP_CHUNKS = HDR_ENTRIES / MAP_CHUNK;
+
+  // Both search levels share one width
+  if (MAP_CHUNKS != MAP_CHUNK) begin : g_map_width_check
+    $error("gsw_hdr_store searches 16 chunks of 16 entries");
+  end
 
   typedef struct packed {
     tlp_desc_t desc;
@@ -42,6 +49,16 @@ module gsw_hdr_store
   } entry_t;
 
   typedef logic [HDR_ENTRIES-1:0] entry_map_t;
+
+  // Lowest set bit, one-hot, from a logarithmic prefix OR
+  function automatic logic [MAP_CHUNK-1:0] lowest_one(logic [MAP_CHUNK-1:0] bits);
+    logic [MAP_CHUNK-1:0] lower;
+    lower = bits << 1;
+    for (int step = 1; step < MAP_CHUNK; step *= 2) begin
+      lower |= lower << step;
+    end
+    return bits & ~lower;
+  endfunction
 
   // ==========================================================================
   // Read requests per partition
@@ -116,27 +133,46 @@ module gsw_hdr_store
     );
 
     // Entry map with one prefetched free entry
-    entry_map_t map_q;
-    logic       next_valid_q;
-    hdr_idx_t   next_idx_q;
-    entry_cnt_t count_q;
-    hdr_idx_t   first_free;
-    logic       any_free;
-    logic       load;
-    entry_map_t claim;
-    entry_map_t returned;
+    entry_map_t            map_q;
+    logic                  next_valid_q;
+    hdr_idx_t              next_idx_q;
+    entry_cnt_t            count_q;
+    logic [MAP_CHUNKS-1:0] chunk_any;
+    logic [MAP_CHUNKS-1:0] chunk_first;
+    logic [MAP_CHUNK-1:0]  bit_first;
+    entry_map_t            lowest;
+    hdr_idx_t              first_free;
+    logic                  any_free;
+    logic                  load;
+    entry_map_t            claim;
+    entry_map_t            returned;
 
-    gsw_buf_first #(
-      .WIDTH(HDR_ENTRIES),
-      .CHUNK(16)
-    ) u_first (
-      .bits_i (map_q),
-      .any_o  (any_free),
-      .index_o(first_free)
-    );
+    // The lowest free entry is found as one-hot chunk and bit selects, so the
+    // map update does not wait for an index to be encoded and decoded again
+    always_comb begin
+      logic [MAP_CHUNK-1:0] bits;
+      for (int chunk = 0; chunk < MAP_CHUNKS; chunk++) begin
+        chunk_any[chunk] = |map_q[chunk*MAP_CHUNK+:MAP_CHUNK];
+      end
+      chunk_first = lowest_one(chunk_any);
+      bits        = '0;
+      for (int chunk = 0; chunk < MAP_CHUNKS; chunk++) begin
+        bits |= chunk_first[chunk] ? map_q[chunk*MAP_CHUNK+:MAP_CHUNK] : '0;
+      end
+      bit_first  = lowest_one(bits);
+      first_free = '0;
+      for (int chunk = 0; chunk < MAP_CHUNKS; chunk++) begin
+        lowest[chunk*MAP_CHUNK+:MAP_CHUNK] = chunk_first[chunk] ? bit_first : '0;
+        first_free |= chunk_first[chunk] ? hdr_idx_t'(chunk * MAP_CHUNK) : '0;
+      end
+      for (int position = 0; position < MAP_CHUNK; position++) begin
+        first_free |= bit_first[position] ? hdr_idx_t'(position) : '0;
+      end
+      any_free = |chunk_any;
+    end
 
     assign load     = !next_valid_q || take_i[part];
-    assign claim    = (load && any_free) ? (entry_map_t'(1) << first_free) : '0;
+    assign claim    = load ? lowest : '0;
     assign returned = entry_free_i[part].valid ? (entry_map_t'(1) << entry_free_i[part].idx) : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
