@@ -1,5 +1,6 @@
 gsw_buf_pkg.sv
 gsw_buf_first.sv
+gsw_buf_rsp.sv
 gsw_buf_ing.sv
 gsw_buf_sched.sv
 gsw_buf_free.sv

@@ -26,8 +26,7 @@ module gsw_buf_link
   output link_rd_rsp_t                   walk_rd_o
 );
 
-  localparam int unsigned READERS = NUM_ENGINES + 1;
-  localparam int unsigned LINK_W  = $bits(group_t);
+  localparam int unsigned LINK_W = $bits(group_t);
 
   // ==========================================================================
   // Write routing
@@ -137,44 +136,29 @@ module gsw_buf_link
   // Response pipeline
   // ==========================================================================
 
-  logic         [READERS-1:0]             pend_q;
-  logic         [READERS-1:0][BANK_W-1:0] pend_bank_q;
-  link_rd_rsp_t [READERS-1:0]             rsp_q;
-  logic         [READERS-1:0]             granted;
-  logic         [READERS-1:0][BANK_W-1:0] gnt_bank;
+  logic [NUM_ENGINES-1:0][BANK_W-1:0] rd_bank;
 
   always_comb begin
-    for (int reader = 0; reader < NUM_ENGINES; reader++) begin
-      granted[reader]  = link_rd_gnt_o[reader];
-      gnt_bank[reader] = link_rd_i[reader].addr.bank;
-    end
-    granted[READERS-1]  = walk_gnt_o;
-    gnt_bank[READERS-1] = walk_rd_i.addr.bank;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q      <= '0;
-      pend_bank_q <= '0;
-      rsp_q       <= '0;
-    end else begin
-      for (int reader = 0; reader < READERS; reader++) begin
-        pend_q[reader]      <= granted[reader];
-        pend_bank_q[reader] <= gnt_bank[reader];
-        rsp_q[reader].valid <= pend_q[reader];
-        if (pend_q[reader]) begin
-          rsp_q[reader].next <= rdata[pend_bank_q[reader]];
-        end
-      end
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      rd_bank[engine] = link_rd_i[engine].addr.bank;
     end
   end
 
-  always_comb begin
-    for (int reader = 0; reader < NUM_ENGINES; reader++) begin
-      link_rd_o[reader] = rsp_q[reader];
-    end
-    walk_rd_o = rsp_q[READERS-1];
-  end
+  gsw_buf_rsp #(
+    .ENGINES(NUM_ENGINES),
+    .SOURCES(NUM_BANKS),
+    .WIDTH  (LINK_W)
+  ) u_rsp (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .gnt_i     (link_rd_gnt_o),
+    .src_i     (rd_bank),
+    .walk_gnt_i(walk_gnt_o),
+    .walk_src_i(walk_rd_i.addr.bank),
+    .data_i    (rdata),
+    .rsp_o     (link_rd_o),
+    .walk_rsp_o(walk_rd_o)
+  );
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_check
     `GSW_ASSERT(grant_requested, !link_rd_gnt_o[engine] || link_rd_i[engine].valid)

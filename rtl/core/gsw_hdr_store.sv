@@ -33,7 +33,6 @@ module gsw_hdr_store
   output hdr_rd_rsp_t                    walk_rd_o
 );
 
-  localparam int unsigned READERS    = NUM_ENGINES + 1;
   localparam int unsigned ENTRY_W    = $bits(tlp_desc_t) + $bits(group_t);
   localparam int unsigned MAP_CHUNK  = 16;
   localparam int unsigned MAP_CHUNKS = HDR_ENTRIES / MAP_CHUNK;
@@ -219,45 +218,29 @@ module gsw_hdr_store
   // Response pipeline
   // ==========================================================================
 
-  logic        [READERS-1:0]             pend_q;
-  logic        [READERS-1:0][PORT_W-1:0] pend_part_q;
-  hdr_rd_rsp_t [READERS-1:0]             rsp_q;
-  logic        [READERS-1:0]             granted;
-  logic        [READERS-1:0][PORT_W-1:0] gnt_part;
+  logic [NUM_ENGINES-1:0][PORT_W-1:0] rd_part;
 
   always_comb begin
-    for (int reader = 0; reader < NUM_ENGINES; reader++) begin
-      granted[reader]  = hdr_rd_gnt_o[reader];
-      gnt_part[reader] = hdr_rd_i[reader].src;
-    end
-    granted[READERS-1]  = walk_gnt_o;
-    gnt_part[READERS-1] = walk_rd_i.src;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q      <= '0;
-      pend_part_q <= '0;
-      rsp_q       <= '0;
-    end else begin
-      for (int reader = 0; reader < READERS; reader++) begin
-        pend_q[reader]      <= granted[reader];
-        pend_part_q[reader] <= gnt_part[reader];
-        rsp_q[reader].valid <= pend_q[reader];
-        if (pend_q[reader]) begin
-          rsp_q[reader].desc   <= rdata[pend_part_q[reader]].desc;
-          rsp_q[reader].group0 <= rdata[pend_part_q[reader]].group0;
-        end
-      end
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      rd_part[engine] = hdr_rd_i[engine].src;
     end
   end
 
-  always_comb begin
-    for (int reader = 0; reader < NUM_ENGINES; reader++) begin
-      hdr_rd_o[reader] = rsp_q[reader];
-    end
-    walk_rd_o = rsp_q[READERS-1];
-  end
+  gsw_buf_rsp #(
+    .ENGINES(NUM_ENGINES),
+    .SOURCES(NUM_PORTS),
+    .WIDTH  (ENTRY_W)
+  ) u_rsp (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .gnt_i     (hdr_rd_gnt_o),
+    .src_i     (rd_part),
+    .walk_gnt_i(walk_gnt_o),
+    .walk_src_i(walk_rd_i.src),
+    .data_i    (rdata),
+    .rsp_o     (hdr_rd_o),
+    .walk_rsp_o(walk_rd_o)
+  );
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_check
     `GSW_ASSERT(grant_requested, !hdr_rd_gnt_o[engine] || hdr_rd_i[engine].valid)

@@ -3,6 +3,7 @@
 -F ../../../rtl/gsw_pkg.f
 ../../../rtl/core/gsw_buf_pkg.sv
 ../../../rtl/core/gsw_buf_first.sv
+../../../rtl/core/gsw_buf_rsp.sv
 ../../../rtl/core/gsw_buf_ing.sv
 ../../../rtl/core/gsw_buf_sched.sv
 ../../../rtl/core/gsw_buf_free.sv
