@@ -143,9 +143,14 @@ module gsw_buf_sched
   // matching ignores every claim, and reads are granted only on banks with no
   // free row, which no write can take. This keeps the read grant off the
   // matching path and still lets reads drain a full buffer.
+  //
+  // The wait is taken from a register here rather than from wr_wait_i, which
+  // the ingress forms from last cycle's grant and would put the grant
+  // register, its fan-out and an OR of eight ahead of every bank state.
+  logic                 writes_first_q;
   logic [NUM_BANKS-1:0] read_ok;
 
-  assign writes_first = |wr_wait_i;
+  assign writes_first = writes_first_q;
   assign read_ok      = writes_first ? ~row_valid_i : '1;
 
   // ==========================================================================
@@ -252,12 +257,14 @@ module gsw_buf_sched
       pos_cnt_t             plain_index;
       pos_cnt_t             past_all;
       pos_cnt_t             past_fresh;
+      // Each sum is one count over joined vectors, so it is built as one
+      // carry-save tree instead of a count followed by an adder
       lower       = (NUM_PORTS'(1) << port) - 1'b1;
       tail_index  = fresh[port] ? pos_cnt_t'($countones(fresh & lower))
-                                : pos_cnt_t'(fresh_count) + pos_cnt_t'($countones(reuse & lower));
+                                : pos_cnt_t'($countones({fresh, reuse & lower}));
       plain_index = pos_cnt_t'($countones(is_plain & lower));
-      past_all    = plain_index + pos_cnt_t'(tail_count);
-      past_fresh  = plain_index + pos_cnt_t'(fresh_count);
+      past_all    = pos_cnt_t'($countones({is_tail, is_plain & lower}));
+      past_fresh  = pos_cnt_t'($countones({fresh, is_plain & lower}));
       own_bank[port] = reuse[port] && !all_free;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         logic tail_pick;
@@ -349,19 +356,21 @@ module gsw_buf_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_gnt_o      <= '0;
-      wr_addr_o     <= '0;
-      bank_we_o     <= '0;
-      bank_writer_o <= '0;
-      bank_wr_row_o <= '0;
-      bank_re_o     <= '0;
-      bank_rd_row_o <= '0;
+      writes_first_q <= 1'b0;
+      wr_gnt_o       <= '0;
+      wr_addr_o      <= '0;
+      bank_we_o      <= '0;
+      bank_writer_o  <= '0;
+      bank_wr_row_o  <= '0;
+      bank_re_o      <= '0;
+      bank_rd_row_o  <= '0;
     end else begin
-      wr_gnt_o      <= gnt;
-      wr_addr_o     <= gnt_addr;
-      bank_we_o     <= take;
-      bank_writer_o <= writer;
-      bank_re_o     <= read_now;
+      writes_first_q <= |(wr_valid_i & ~gnt);
+      wr_gnt_o       <= gnt;
+      wr_addr_o      <= gnt_addr;
+      bank_we_o      <= take;
+      bank_writer_o  <= writer;
+      bank_re_o      <= read_now;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         bank_wr_row_o[bank] <= next_row_i[bank];
         bank_rd_row_o[bank] <= read_row[bank];
@@ -405,6 +414,7 @@ module gsw_buf_sched
     `GSW_ASSERT(rank_matches_order, ahead_q[order_q[pos]] == above)
   end
 
+  `GSW_ASSERT(wait_matches_ingress, writes_first_q == |wr_wait_i)
   `GSW_ASSERT(tails_distinct, $countones(tail_valid_i) == $countones(tail_here))
   `GSW_COVER(write_waits, |(wr_valid_i & ~gnt))
   `GSW_COVER(tail_reuse, |own_bank)
