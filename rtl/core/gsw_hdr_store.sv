@@ -33,8 +33,14 @@ module gsw_hdr_store
   output hdr_rd_rsp_t                    walk_rd_o
 );
 
-  localparam int unsigned READERS = NUM_ENGINES + 1;
-  localparam int unsigned ENTRY_W = $bits(tlp_desc_t) + $bits(group_t);
+  localparam int unsigned ENTRY_W    = $bits(tlp_desc_t) + $bits(group_t);
+  localparam int unsigned MAP_CHUNK  = 16;
+  localparam int unsigned MAP_CHUNKS = HDR_ENTRIES / MAP_CHUNK;
+
+  // Both search levels share one width
+  if (MAP_CHUNKS != MAP_CHUNK) begin : g_map_width_check
+    $error("gsw_hdr_store searches 16 chunks of 16 entries");
+  end
 
   typedef struct packed {
     tlp_desc_t desc;
@@ -42,6 +48,16 @@ module gsw_hdr_store
   } entry_t;
 
   typedef logic [HDR_ENTRIES-1:0] entry_map_t;
+
+  // Lowest set bit, one-hot, from a logarithmic prefix OR
+  function automatic logic [MAP_CHUNK-1:0] lowest_one(logic [MAP_CHUNK-1:0] bits);
+    logic [MAP_CHUNK-1:0] lower;
+    lower = bits << 1;
+    for (int step = 1; step < MAP_CHUNK; step *= 2) begin
+      lower |= lower << step;
+    end
+    return bits & ~lower;
+  endfunction
 
   // ==========================================================================
   // Read requests per partition
@@ -116,27 +132,46 @@ module gsw_hdr_store
     );
 
     // Entry map with one prefetched free entry
-    entry_map_t map_q;
-    logic       next_valid_q;
-    hdr_idx_t   next_idx_q;
-    entry_cnt_t count_q;
-    hdr_idx_t   first_free;
-    logic       any_free;
-    logic       load;
-    entry_map_t claim;
-    entry_map_t returned;
+    entry_map_t            map_q;
+    logic                  next_valid_q;
+    hdr_idx_t              next_idx_q;
+    entry_cnt_t            count_q;
+    logic [MAP_CHUNKS-1:0] chunk_any;
+    logic [MAP_CHUNKS-1:0] chunk_first;
+    logic [MAP_CHUNK-1:0]  bit_first;
+    entry_map_t            lowest;
+    hdr_idx_t              first_free;
+    logic                  any_free;
+    logic                  load;
+    entry_map_t            claim;
+    entry_map_t            returned;
 
-    gsw_buf_first #(
-      .WIDTH(HDR_ENTRIES),
-      .CHUNK(16)
-    ) u_first (
-      .bits_i (map_q),
-      .any_o  (any_free),
-      .index_o(first_free)
-    );
+    // The lowest free entry is found as one-hot chunk and bit selects, so the
+    // map update does not wait for an index to be encoded and decoded again
+    always_comb begin
+      logic [MAP_CHUNK-1:0] bits;
+      for (int chunk = 0; chunk < MAP_CHUNKS; chunk++) begin
+        chunk_any[chunk] = |map_q[chunk*MAP_CHUNK+:MAP_CHUNK];
+      end
+      chunk_first = lowest_one(chunk_any);
+      bits        = '0;
+      for (int chunk = 0; chunk < MAP_CHUNKS; chunk++) begin
+        bits |= chunk_first[chunk] ? map_q[chunk*MAP_CHUNK+:MAP_CHUNK] : '0;
+      end
+      bit_first  = lowest_one(bits);
+      first_free = '0;
+      for (int chunk = 0; chunk < MAP_CHUNKS; chunk++) begin
+        lowest[chunk*MAP_CHUNK+:MAP_CHUNK] = chunk_first[chunk] ? bit_first : '0;
+        first_free |= chunk_first[chunk] ? hdr_idx_t'(chunk * MAP_CHUNK) : '0;
+      end
+      for (int position = 0; position < MAP_CHUNK; position++) begin
+        first_free |= bit_first[position] ? hdr_idx_t'(position) : '0;
+      end
+      any_free = |chunk_any;
+    end
 
     assign load     = !next_valid_q || take_i[part];
-    assign claim    = (load && any_free) ? (entry_map_t'(1) << first_free) : '0;
+    assign claim    = load ? lowest : '0;
     assign returned = entry_free_i[part].valid ? (entry_map_t'(1) << entry_free_i[part].idx) : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,45 +218,29 @@ module gsw_hdr_store
   // Response pipeline
   // ==========================================================================
 
-  logic        [READERS-1:0]             pend_q;
-  logic        [READERS-1:0][PORT_W-1:0] pend_part_q;
-  hdr_rd_rsp_t [READERS-1:0]             rsp_q;
-  logic        [READERS-1:0]             granted;
-  logic        [READERS-1:0][PORT_W-1:0] gnt_part;
+  logic [NUM_ENGINES-1:0][PORT_W-1:0] rd_part;
 
   always_comb begin
-    for (int reader = 0; reader < NUM_ENGINES; reader++) begin
-      granted[reader]  = hdr_rd_gnt_o[reader];
-      gnt_part[reader] = hdr_rd_i[reader].src;
-    end
-    granted[READERS-1]  = walk_gnt_o;
-    gnt_part[READERS-1] = walk_rd_i.src;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q      <= '0;
-      pend_part_q <= '0;
-      rsp_q       <= '0;
-    end else begin
-      for (int reader = 0; reader < READERS; reader++) begin
-        pend_q[reader]      <= granted[reader];
-        pend_part_q[reader] <= gnt_part[reader];
-        rsp_q[reader].valid <= pend_q[reader];
-        if (pend_q[reader]) begin
-          rsp_q[reader].desc   <= rdata[pend_part_q[reader]].desc;
-          rsp_q[reader].group0 <= rdata[pend_part_q[reader]].group0;
-        end
-      end
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      rd_part[engine] = hdr_rd_i[engine].src;
     end
   end
 
-  always_comb begin
-    for (int reader = 0; reader < NUM_ENGINES; reader++) begin
-      hdr_rd_o[reader] = rsp_q[reader];
-    end
-    walk_rd_o = rsp_q[READERS-1];
-  end
+  gsw_buf_rsp #(
+    .ENGINES(NUM_ENGINES),
+    .SOURCES(NUM_PORTS),
+    .WIDTH  (ENTRY_W)
+  ) u_rsp (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .gnt_i     (hdr_rd_gnt_o),
+    .src_i     (rd_part),
+    .walk_gnt_i(walk_gnt_o),
+    .walk_src_i(walk_rd_i.src),
+    .data_i    (rdata),
+    .rsp_o     (hdr_rd_o),
+    .walk_rsp_o(walk_rd_o)
+  );
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_check
     `GSW_ASSERT(grant_requested, !hdr_rd_gnt_o[engine] || hdr_rd_i[engine].valid)
