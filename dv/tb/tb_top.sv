@@ -442,6 +442,7 @@ module tb_top;
   `include "gsw_tests_under.svh"
   `include "gsw_tests_chase.svh"
   `include "gsw_tests_edge.svh"
+  `include "gsw_tests_pair.svh"
 
   initial begin
     bit found;
@@ -474,6 +475,7 @@ module tb_top;
       if (!found) gsw_run_under_test(test_name, found);
       if (!found) gsw_run_chase_test(test_name, found);
       if (!found) gsw_run_edge_test(test_name, found);
+      if (!found) gsw_run_pair_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();
