@@ -4,7 +4,9 @@
 # ============================================================================
 # usage: synth_run.sh FILELIST TOP SDC OUTDIR
 # SYNTH_PARAMS may hold NAME=VALUE overrides of the top's parameters, and
-# SYNTH_BLACKBOXES modules to leave as empty boxes.
+# SYNTH_BLACKBOXES modules to leave as empty boxes. SYNTH_AIM_PS is a period
+# in ps to build for in place of the SDC's, and SYNTH_MAX_FANOUT a fan-out
+# limit up to which the netlist is buffered. The reports time at the SDC.
 set -euo pipefail
 
 filelist=$(realpath "$1")
@@ -22,10 +24,28 @@ out=$4
 : "${SYNTH_PATHS:=20}"
 : "${SYNTH_PARAMS:=}"
 : "${SYNTH_BLACKBOXES:=}"
+: "${SYNTH_AIM_PS:=}"
+: "${SYNTH_MAX_FANOUT:=}"
 
 mkdir -p "$out"
 out=$(realpath "$out")
 rm -f "$out/summary.txt" "$out/netlist.v"
+
+# ----------------------------------------------------------------------------
+# Aim and buffering
+# ----------------------------------------------------------------------------
+# The timing report counts wires by fan-out alone, before placement repairs
+# them. Trees that synthesis would leave to the placer are therefore built
+# into the netlist, and the aim makes room for the rest of that difference.
+buffering=""
+if [[ -n $SYNTH_MAX_FANOUT ]]; then
+  buffering="set_layout_estimate -figures {hand_over 0 pin_trees 4}
+set_max_fanout $SYNTH_MAX_FANOUT [current_design]"
+fi
+aim=""
+if [[ -n $SYNTH_AIM_PS ]]; then
+  aim="-period $SYNTH_AIM_PS"
+fi
 
 # ----------------------------------------------------------------------------
 # Script
@@ -46,8 +66,9 @@ set unit_counts 1
 source $(dirname "$(realpath "$0")")/read_design.tcl
 
 read_sdc $sdc
+$buffering
 
-synthesize -effort $SYNTH_EFFORT
+synthesize -effort $SYNTH_EFFORT $aim
 write_netlist \$out/netlist.v
 
 # Reports
@@ -92,7 +113,8 @@ EOF
 # Summary
 # ----------------------------------------------------------------------------
 # The result note gives the slack by the layout estimate; the timing report
-# gives it with ideal clocks and unbuffered wires. Both must be met.
+# gives it with ideal clocks and unbuffered wires. Both must be met. Under an
+# aim the note times at the aim, so its slack is the harder of the two.
 grep -E "FLOW-04[0-6]" "$out/synth.log" > "$out/flow_notes.txt" || true
 result=$(grep -F "[FLOW-040]" "$out/synth.log" | tail -n 1 || true)
 if [[ $result =~ met\ with\ ([0-9.]+)\ ps ]]; then
