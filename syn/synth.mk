@@ -29,6 +29,18 @@ export SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 export SYNTH_DEFINES    := GSW_RAM_MACROS
 export SYNTH_THREADS    ?= 4
 
+# ----------------------------------------------------------------------------
+# Aim and buffering
+# ----------------------------------------------------------------------------
+# The timing report of synthesis counts every net unbuffered and its wire by
+# fan-out alone. The slices are built for a period some 12% shorter than the
+# clock, with nets of more than 16 readers buffered in the netlist, so the
+# report meets the clock as well as the layout estimate does. Both are still
+# timed at the clock of gsw.sdc.
+SYNTH_AIM_PS     := 1950
+SYNTH_MAX_FANOUT := 16
+synth_aim         = SYNTH_AIM_PS=$(SYNTH_AIM_PS) SYNTH_MAX_FANOUT=$(SYNTH_MAX_FANOUT)
+
 .PHONY: synth $(addprefix synth-,$(SYNTH_SLICES))
 
 # ----------------------------------------------------------------------------
@@ -40,11 +52,11 @@ synth:
 	@mkdir -p $(SYNTH_BUILD)
 	@status=0; \
 	for top in $(SYNTH_SLICES); do \
-	  $(SYNTH_RUN) $(ROOT)/rtl/$$top.f $$top $(SYNTH_SDC) $(SYNTH_BUILD)/$$top \
+	  $(synth_aim) $(SYNTH_RUN) $(ROOT)/rtl/$$top.f $$top $(SYNTH_SDC) $(SYNTH_BUILD)/$$top \
 	    > /dev/null || status=1; \
 	done; \
 	cat $(SYNTH_BUILD)/*/summary.txt 2>/dev/null; \
 	exit $$status
 
 $(addprefix synth-,$(SYNTH_SLICES)): synth-%:
-	@$(SYNTH_RUN) $(ROOT)/rtl/$*.f $* $(SYNTH_SDC) $(SYNTH_BUILD)/$*
+	@$(synth_aim) $(SYNTH_RUN) $(ROOT)/rtl/$*.f $* $(SYNTH_SDC) $(SYNTH_BUILD)/$*
