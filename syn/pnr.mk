@@ -98,6 +98,7 @@ $(addprefix pnr-glue-,$(GLUE_MODULES)): pnr-glue-%:
 # Gate-level tests
 # ----------------------------------------------------------------------------
 # Each slice runs as its netlist with the others at RTL, one after another.
+# A slice without a netlist of make synth is synthesized as make synth does.
 gate:
 	@status=0; \
 	for slice in $(GATE_SLICES); do \
@@ -107,5 +108,5 @@ gate:
 	exit $$status
 
 $(addprefix gate-,$(GATE_SLICES)): gate-%:
-	@GATE_NETLIST="$(GATE_NETLIST_$*)" \
+	@GATE_NETLIST="$(GATE_NETLIST_$*)" $(synth_aim) \
 	  $(PNR_GATE_RUN) $(GATE_BUILD)/$* $* $(GATE_TEST) $(GATE_SEED)
