@@ -219,13 +219,18 @@ the README and the known issues.
 |      | and a pipelined accounting or                |           |                                              |                                    |
 |      | live-value-table stage would add four.       |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| C4   | The header entry of a 512-byte cut-through   | high      | An end record per source, keyed by header    | egress_short_list;                 |
-|      | TLP is read before its ingress is nullified  |           | entry, is consulted whenever the source's    | short_list_chase; lcrc_cell_edge;  |
-|      | at cell 12, so a written count stored with   |           | progress no longer names the TLP, and an     | the assertions cell_read_written   |
-|      | the entry never reaches the engine, and the  |           | assertion checks that no cell past the count | and cell_sent_written. The record  |
-|      | stop again races the end status.             |           | is read.                                     | holds the last short TLP of each   |
-|      |                                              |           |                                              | source (known issue                |
-|      |                                              |           |                                              | egress-short-list)                 |
+| C4   | The header entry of a 512-byte cut-through   | high      | An end record per source, keyed by header    | short_list_pair (two to four short |
+|      | TLP is read before its ingress is nullified  |           | entry, is consulted whenever the source's    | TLPs from one source, the first    |
+|      | at cell 12, so a written count stored with   |           | progress no longer names the TLP, and an     | chased behind nine long writes);   |
+|      | the entry never reaches the engine, and the  |           | assertion checks that no cell past the count | egress_short_list;                 |
+|      | stop again races the end status.             |           | is read.                                     | short_list_chase; lcrc_cell_edge;  |
+|      |                                              |           |                                              | the assertions                     |
+|      |                                              |           |                                              | cell_read_before_close and         |
+|      |                                              |           |                                              | cell_sent_before_close, which      |
+|      |                                              |           |                                              | count from the ingress's own       |
+|      |                                              |           |                                              | closes. Each source keeps the      |
+|      |                                              |           |                                              | written count of every header      |
+|      |                                              |           |                                              | entry.                             |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | C5   | An in-order read engine holding an unstarted | high      | On leaving the ready state the engine        | vc_leave_issue; vc_leave_walk (VC1 |
 |      | VC1 record ahead of two VC0 writes stalls    |           | removes that VC's unstarted records as an    | disabled with 12 to 24 VC1 writes  |

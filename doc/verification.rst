@@ -279,6 +279,17 @@ lcrc_cell_edge             A bad-LCRC write from port 1 to port 4 cut after 19 D
                            DW before, at and after the end of every payload cell, with a bad LCRC and
                            nullified, each followed by writes to ports 4 and 6. Every write is
                            delivered once and intact, and the credits are restored
+short_list_pair            Two to four writes from port 1 ended early in cells 1 to 15, back to back,
+                           the first to port 4 behind twelve 512-byte writes from port 2 while the
+                           PHY of port 4 holds ready low and then leaves gaps, so the first is
+                           chased only after the later ones have closed. No DW past the written
+                           count carries data, every whole write is delivered once, and at least
+                           one round must hold the first short write that long
+rewind_fetch               A backlog of one-DW writes from port 1 on both VCs drains to port 2 and
+                           to a sweep of other ports, so port 2's queues wait for the link store,
+                           while a 64-DW write from port 3 to port 2 pauses near its end and
+                           underruns. The rewind reaches a queue whose candidate still waits for
+                           its link store read, also in the cycle of the answer
 ========================== ===========================================================================
 
 Every test from ``order_wrap_read`` to ``qm_contain_sweep`` ends with a probe
@@ -464,11 +475,14 @@ formal.fc_gate_limit  ``gsw_fc_gate``, full    No consume passes the Credit Limi
                                                when the credits are there, counted in wide
                                                arithmetic, also with exactly half the field
                                                outstanding
-formal.buf_free,      ``gsw_buf_free``, banks  A taken row is never held already. Every     smtbmc bitwuzla, Undecided
+formal.buf_free,      ``gsw_buf_free``, banks  A taken row is never held already. Every     smtbmc bitwuzla, Full
 formal.buf_free_b13   0 and 13 of 512 rows, 2  cell is in exactly one of the return stage,  k-induction 1
                       return ports             the free map, the window, the prefetch slots
                                                and the held cells, a returned row is found
-                                               again, and a bank with a free row shows one
+                                               again, and a bank with a free row shows one.
+                                               The row map is checked at one row that the
+                                               prover chooses freely and holds, so the
+                                               proof covers every row
 formal.qm_order,      ``gsw_qm_order``, full   While a posted request is outstanding, a     smtbmc yices,    Full
 formal.qm_order_ds,   size, queues (0, 8, VC1) later request or completion of the same      k-induction 1
 formal.qm_order_copy  (5, 2, VC0) and          source, destination and VC never finds its
