@@ -713,6 +713,13 @@ module tb_buf;
     end
   endfunction
 
+  function automatic void check_end_idx(int s, int id);
+    if (tlps[id].fin_idx != tlps[id].idx) begin
+      fail($sformatf("src %0d TLP %0d: finished as idx %0d, enqueued as idx %0d",
+                     s, id, tlps[id].fin_idx, tlps[id].idx));
+    end
+  endfunction
+
   function automatic void observe_source(int s);
     int id;
 
@@ -733,9 +740,8 @@ module tb_buf;
         idx_owner[s][enq[s].idx] = id;
         tlps[id].idx      = int'(enq[s].idx);
         tlps[id].enq_seen = 1'b1;
-        if (tlps[id].fin_seen && tlps[id].fin_idx != tlps[id].idx) begin
-          fail($sformatf("src %0d TLP %0d: finished as idx %0d, enqueued as idx %0d",
-                         s, id, tlps[id].fin_idx, tlps[id].idx));
+        if (tlps[id].fin_seen) begin
+          check_end_idx(s, id);
         end
         tq[tlps[id].engine].push_back(id);
         if (trace) begin
@@ -756,9 +762,8 @@ module tb_buf;
         end
         tlps[id].fin_idx  = int'(fin[s].idx);
         tlps[id].fin_seen = 1'b1;
-        if (tlps[id].enq_seen && tlps[id].fin_idx != tlps[id].idx) begin
-          fail($sformatf("src %0d TLP %0d: finished as idx %0d, enqueued as idx %0d",
-                         s, id, tlps[id].fin_idx, tlps[id].idx));
+        if (tlps[id].enq_seen) begin
+          check_end_idx(s, id);
         end
       end
     end
@@ -848,6 +853,25 @@ module tb_buf;
     end
   endfunction
 
+  // A granted read waits for its response, and the TLP leaves the engine.
+  // Returns 1 for a refused request.
+  function automatic bit request_read(input int port, input int e, input string port_name,
+                                      input logic valid, input logic granted, input int item,
+                                      inout int id);
+    if (granted && !valid) begin
+      fail($sformatf("engine %0d: %s grant without request", e, port_name));
+    end
+    if (valid) begin
+      if (granted) begin
+        read_pend[port][e].push_back('{due: cyc + BUF_RD_LATENCY, id: id, item: item});
+        id = NO_TLP;
+      end else begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit take_response(input int port, input int e, input string port_name,
                                        output read_tag_t tag);
     if (read_pend[port][e].size() == 0 || read_pend[port][e][0].due != cyc) begin
@@ -863,34 +887,16 @@ module tb_buf;
     read_tag_t tag;
 
     // Header port
-    if (hdr_rd_gnt[e] && !hdr_rd[e].valid) begin
-      fail($sformatf("engine %0d: header grant without request", e));
-    end
-    if (hdr_rd[e].valid) begin
-      if (hdr_rd_gnt[e]) begin
-        read_pend[READ_HEADER][e].push_back('{due: cyc + BUF_RD_LATENCY, id: hdr_cur[e], item: 0});
-        hdr_cur[e] = NO_TLP;
-      end else begin
-        n_hdr_refused++;
-      end
-    end
+    n_hdr_refused += request_read(READ_HEADER, e, "header", hdr_rd[e].valid, hdr_rd_gnt[e], 0,
+                                  hdr_cur[e]);
     expire_read(READ_HEADER, e, "header", 1'b0);
     if (hdr_rsp[e].valid && take_response(READ_HEADER, e, "header", tag)) begin
       check_hdr_rsp(tag.id, hdr_rsp[e]);
     end
 
     // Link port
-    if (link_rd_gnt[e] && !link_rd[e].valid) begin
-      fail($sformatf("engine %0d: link grant without request", e));
-    end
-    if (link_rd[e].valid) begin
-      if (link_rd_gnt[e]) begin
-        read_pend[READ_LINK][e].push_back('{due: cyc + BUF_RD_LATENCY, id: link_cur[e], item: link_group[e]});
-        link_cur[e] = NO_TLP;
-      end else begin
-        n_link_refused++;
-      end
-    end
+    n_link_refused += request_read(READ_LINK, e, "link", link_rd[e].valid, link_rd_gnt[e],
+                                   link_group[e], link_cur[e]);
     expire_read(READ_LINK, e, "link", 1'b1);
     if (link_rsp[e].valid && take_response(READ_LINK, e, "link", tag)) begin
       for (int j = 0; j < GROUP_CELLS; j++) begin
@@ -904,20 +910,13 @@ module tb_buf;
 
     // Data port
     if (e < NUM_PORTS) begin
-      if (cell_rd_gnt[e] && !cell_rd[e].valid) begin
-        fail($sformatf("engine %0d: data grant without request", e));
-      end
-      if (cell_rd[e].valid) begin
-        n_cell_reads++;
-        if (cell_rd_gnt[e]) begin
-          read_pend[READ_DATA][e].push_back('{due: cyc + BUF_RD_LATENCY, id: cell_cur[e], item: cell_index[e]});
-          cell_cur[e] = NO_TLP;
-        end else begin
-          n_cell_refused++;
-          if (bank_reads) begin
-            fail($sformatf("engine %0d: read of bank %0d refused while eight distinct banks are read",
-                           e, cell_rd[e].addr.bank));
-          end
+      n_cell_reads += cell_rd[e].valid;
+      if (request_read(READ_DATA, e, "data", cell_rd[e].valid, cell_rd_gnt[e], cell_index[e],
+                       cell_cur[e])) begin
+        n_cell_refused++;
+        if (bank_reads) begin
+          fail($sformatf("engine %0d: read of bank %0d refused while eight distinct banks are read",
+                         e, cell_rd[e].addr.bank));
         end
       end
       expire_read(READ_DATA, e, "data", 1'b1);
@@ -1090,10 +1089,7 @@ module tb_buf;
         end
       end
       if (cyc - start > limit) begin
-        fail($sformatf("traffic not accepted within %0d cycles (%0d of %0d TLPs released)",
-                       limit, n_released, n_gen));
-        dump_stuck();
-        finish_test();
+        give_up("traffic not accepted", limit);
       end
     end
   endtask
@@ -1112,6 +1108,13 @@ module tb_buf;
     end
   endfunction
 
+  task automatic give_up(string what, int limit);
+    fail($sformatf("%s within %0d cycles (%0d of %0d TLPs released)", what, limit, n_released,
+                   n_gen));
+    dump_stuck();
+    finish_test();
+  endtask
+
   task automatic wait_drained(int limit);
     int start = cyc;
     int last_drain;
@@ -1119,10 +1122,7 @@ module tb_buf;
     while (n_released != n_gen) begin
       @(posedge clk_i);
       if (cyc - start > limit) begin
-        fail($sformatf("buffer not drained within %0d cycles (%0d of %0d TLPs released)",
-                       limit, n_released, n_gen));
-        dump_stuck();
-        finish_test();
+        give_up("buffer not drained", limit);
       end
     end
 
@@ -1269,6 +1269,16 @@ module tb_buf;
     releases_run = saved_rel;
   endtask
 
+  // Every TLP sent and held, then all credits owed must be back
+  task automatic check_held_credits(string situation);
+    wait_sent(20000);
+    wait_cycles(100);
+    if (credit_mismatches(1'b0) != 0) begin
+      $display("[%0d] %s:", cyc, situation);
+      void'(credit_mismatches(1'b1));
+    end
+  endtask
+
   // Returns are exact while the shared pool and the partitions have room
   task automatic test_credit_early();
     pct_hdr_only = 0;
@@ -1280,12 +1290,7 @@ module tb_buf;
     pct_abort    = 5;
     releases_run = 1'b0;
     run_sources(40);
-    wait_sent(20000);
-    wait_cycles(100);
-    if (credit_mismatches(1'b0) != 0) begin
-      $display("[%0d] credits not returned early while every TLP is held:", cyc);
-      void'(credit_mismatches(1'b1));
-    end
+    check_held_credits("credits not returned early while every TLP is held");
     releases_run = 1'b1;
     wait_drained(20000);
   endtask
@@ -1304,12 +1309,7 @@ module tb_buf;
       script_add(s, 0, int'(CLASS_P), MAX_PAYLOAD_DW, per_source);
     end
     run_sources(per_source);
-    wait_sent(20000);
-    wait_cycles(100);
-    if (credit_mismatches(1'b0) != 0) begin
-      $display("[%0d] pool below full, yet credits held:", cyc);
-      void'(credit_mismatches(1'b1));
-    end
+    check_held_credits("pool below full, yet credits held");
 
     script_add(0, 0, int'(CLASS_P), MAX_PAYLOAD_DW, room + held);
     script_add(0, 0, int'(CLASS_NP), 0, 4);
