@@ -2,16 +2,7 @@
 // tb_dll_tx.sv : transmit data link layer unit testbench
 // ============================================================================
 
-// Under Verilator a forked test becomes a coroutine of its own, which keeps
-// the generated code small. The simulator calls each test in place, so that
-// the random streams of every test stay as they were.
-`ifndef GSW_TEST
-`ifdef VERILATOR
-  `define GSW_TEST(call) fork call; join
-`else
-  `define GSW_TEST(call) call;
-`endif
-`endif
+`include "gsw_test_call.svh"
 
 module tb_dll_tx;
 
@@ -594,6 +585,25 @@ module tb_dll_tx;
     end
   endfunction
 
+  // True in the cycle a request is first taken
+  function automatic bit watch_request(input logic valid, input logic taken, input int bound,
+                                       input string taken_name, input string request_name,
+                                       inout bit took, inout int waited);
+    bit first;
+    if (taken && !valid) begin
+      fail($sformatf("%s without a request", taken_name));
+    end
+    first = valid && taken && !took;
+    if (first) begin
+      took = 1'b1;
+    end
+    waited = (valid && !taken) ? waited + 1 : 0;
+    if (waited == bound) begin
+      fail($sformatf("%s request waited too long", request_name));
+    end
+    return first;
+  endfunction
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       if (phy_tx.valid) begin
@@ -618,28 +628,16 @@ module tb_dll_tx;
       end
 
       // Request handshakes
-      if (acknak_taken && !acknak_valid) begin
-        fail("acknak_taken_o without a request");
-      end
-      if (acknak_valid && acknak_taken && !acknak_took) begin
+      if (watch_request(acknak_valid, acknak_taken, ACKNAK_BOUND, "acknak_taken_o", "Ack or Nak",
+                        acknak_took, acknak_wait)) begin
         exp_acknak_nak.push_back(acknak_nak);
         exp_acknak_seq.push_back(acknak_seq);
-        acknak_took = 1'b1;
       end
-      acknak_wait = (acknak_valid && !acknak_taken) ? acknak_wait + 1 : 0;
-      if (acknak_wait == ACKNAK_BOUND) begin
-        fail("Ack or Nak request waited too long");
-      end
-      if (fc_taken && !fc_valid) begin
-        fail("fc_dllp_taken_o without a request");
-      end
-      if (fc_valid && fc_taken && !fc_took) begin
+      if (watch_request(fc_valid, fc_taken, fc_urgent ? URGENT_BOUND : ROUTINE_BOUND,
+                        "fc_dllp_taken_o",
+                        $sformatf("%s flow control DLLP", fc_urgent ? "urgent" : "routine"),
+                        fc_took, fc_wait)) begin
         exp_fc.push_back(fc_body);
-        fc_took = 1'b1;
-      end
-      fc_wait = (fc_valid && !fc_taken) ? fc_wait + 1 : 0;
-      if (fc_wait == (fc_urgent ? URGENT_BOUND : ROUTINE_BOUND)) begin
-        fail($sformatf("%s flow control DLLP request waited too long", fc_urgent ? "urgent" : "routine"));
       end
 
       // Event outputs
