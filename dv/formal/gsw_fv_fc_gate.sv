@@ -4,8 +4,6 @@
 
 `include "gsw_fv.svh"
 
-`include "gsw_fv.svh"
-
 module gsw_fv_fc_gate
   import gsw_pkg::*;
   import gsw_egr_pkg::*;
@@ -127,42 +125,32 @@ module gsw_fv_fc_gate
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0]                 hdr_avail;
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0][TLP_CREDIT_W:0] data_avail;
 
+  // Connections the unit and its properties share
+  `define FV_FC_GATE_PORTS \
+    .clk_i         (clk_i), \
+    .rst_ni        (rst_ni), \
+    .limit_i       (limit_i), \
+    .check_valid_i (check_valid_i), \
+    .check_vc_i    (check_vc_i), \
+    .check_cls_i   (check_cls_i), \
+    .check_data_i  (check_data_i), \
+    .check_ok_o    (check_ok), \
+    .advance_i     (advance), \
+    .consume_i     (consume), \
+    .consume_vc_i  (issue_vc_q), \
+    .consume_cls_i (issue_cls_q), \
+    .consume_data_i(issue_data_q), \
+    .epoch_o       (epoch), \
+    .ret_i         (ret)
+
   gsw_fc_gate u_dut (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .limit_i       (limit_i),
-    .check_valid_i (check_valid_i),
-    .check_vc_i    (check_vc_i),
-    .check_cls_i   (check_cls_i),
-    .check_data_i  (check_data_i),
-    .check_ok_o    (check_ok),
-    .advance_i     (advance),
-    .consume_i     (consume),
-    .consume_vc_i  (issue_vc_q),
-    .consume_cls_i (issue_cls_q),
-    .consume_data_i(issue_data_q),
-    .epoch_o       (epoch),
-    .ret_i         (ret),
+    `FV_FC_GATE_PORTS,
     .hdr_avail_o   (hdr_avail),
     .data_avail_o  (data_avail)
   );
 
   gsw_fc_gate_props u_props (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .limit_i       (limit_i),
-    .check_valid_i (check_valid_i),
-    .check_vc_i    (check_vc_i),
-    .check_cls_i   (check_cls_i),
-    .check_data_i  (check_data_i),
-    .check_ok_o    (check_ok),
-    .advance_i     (advance),
-    .consume_i     (consume),
-    .consume_vc_i  (issue_vc_q),
-    .consume_cls_i (issue_cls_q),
-    .consume_data_i(issue_data_q),
-    .epoch_o       (epoch),
-    .ret_i         (ret),
+    `FV_FC_GATE_PORTS,
     .hdr_left_i    (u_dut.hdr_left_q),
     .data_left_i   (u_dut.data_left_q)
   );
@@ -203,5 +191,7 @@ module gsw_fv_fc_gate
 `endif
     end
   end
+
+  `undef FV_FC_GATE_PORTS
 
 endmodule

@@ -25,36 +25,33 @@ module gsw_fv_fifo #(
   // Reset first
   `GSW_FV_RESET_FIRST()
 
+  // Connections the unit and its properties share
+  `define FV_FIFO_PORTS \
+    .clk_i  (clk_i), \
+    .rst_ni (rst_ni), \
+    .flush_i(flush_i), \
+    .push_i (push_i), \
+    .data_i (data_i), \
+    .full_o (full), \
+    .pop_i  (pop_i), \
+    .data_o (data), \
+    .empty_o(empty), \
+    .count_o(count)
+
   gsw_fifo #(
     .DEPTH(DEPTH),
     .T    (logic [WIDTH-1:0])
   ) u_dut (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (push_i),
-    .data_i (data_i),
-    .full_o (full),
-    .pop_i  (pop_i),
-    .data_o (data),
-    .empty_o(empty),
-    .count_o(count)
+    `FV_FIFO_PORTS
   );
 
   gsw_fifo_props #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
   ) u_props (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (push_i),
-    .data_i (data_i),
-    .full_o (full),
-    .pop_i  (pop_i),
-    .data_o (data),
-    .empty_o(empty),
-    .count_o(count)
+    `FV_FIFO_PORTS
   );
+
+  `undef FV_FIFO_PORTS
 
 endmodule

@@ -34,22 +34,26 @@ module gsw_fv_replay
   // Reset first
   `GSW_FV_RESET_FIRST()
 
+  // Connections the unit and its properties share
+  `define FV_REPLAY_PORTS \
+    .clk_i        (clk_i), \
+    .rst_ni       (rst_ni), \
+    .flush_i      (flush_i), \
+    .wr_valid_i   (wr_valid_i), \
+    .wr_beat_i    (wr_beat_i), \
+    .wr_len_i     (wr_len_i), \
+    .wr_seq_i     (wr_seq_i), \
+    .room_o       (room), \
+    .purge_valid_i(purge_valid_i), \
+    .purge_seq_i  (purge_seq_i), \
+    .purge_busy_o (purge_busy), \
+    .replay_go_i  (replay_go_i)
+
   gsw_replay #(
     .LEN_W(LEN_W),
     .PTR_W(PTR_W)
   ) u_dut (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .flush_i      (flush_i),
-    .wr_valid_i   (wr_valid_i),
-    .wr_beat_i    (wr_beat_i),
-    .wr_len_i     (wr_len_i),
-    .wr_seq_i     (wr_seq_i),
-    .room_o       (room),
-    .purge_valid_i(purge_valid_i),
-    .purge_seq_i  (purge_seq_i),
-    .purge_busy_o (purge_busy),
-    .replay_go_i  (replay_go_i),
+    `FV_REPLAY_PORTS,
     .replay_stop_i(replay_stop_i),
     .replay_busy_o(replay_busy),
     .replay_beat_o(replay_beat),
@@ -62,18 +66,7 @@ module gsw_fv_replay
     .WINDOW (WINDOW),
     .CHECKED(WINDOW)
   ) u_props (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .flush_i      (flush_i),
-    .wr_valid_i   (wr_valid_i),
-    .wr_beat_i    (wr_beat_i),
-    .wr_len_i     (wr_len_i),
-    .wr_seq_i     (wr_seq_i),
-    .room_o       (room),
-    .purge_valid_i(purge_valid_i),
-    .purge_seq_i  (purge_seq_i),
-    .purge_busy_o (purge_busy),
-    .replay_go_i  (replay_go_i),
+    `FV_REPLAY_PORTS,
     .replay_busy_o(replay_busy),
     .wr_ptr_i     (u_dut.wr_ptr_q),
     .start_ptr_i  (u_dut.start_ptr_q),
@@ -83,5 +76,7 @@ module gsw_fv_replay
     .index_i      (u_dut.u_index.g_array.mem_q),
     .index_rdata_i(u_dut.index_rdata)
   );
+
+  `undef FV_REPLAY_PORTS
 
 endmodule

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "gsw_fv.svh"
+`include "gsw_fv_arb_ports.svh"
 
 module gsw_fv_rr_arb #(
   parameter int unsigned N = 5,
@@ -24,25 +25,13 @@ module gsw_fv_rr_arb #(
   gsw_rr_arb #(
     .N(N)
   ) u_dut (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (req_i),
-    .advance_i  (advance_i),
-    .gnt_o      (gnt),
-    .gnt_idx_o  (gnt_idx),
-    .gnt_valid_o(gnt_valid)
+    `GSW_FV_ARB_PORTS
   );
 
   gsw_rr_arb_props #(
     .N(N)
   ) u_props (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (req_i),
-    .advance_i  (advance_i),
-    .gnt_o      (gnt),
-    .gnt_idx_o  (gnt_idx),
-    .gnt_valid_o(gnt_valid)
+    `GSW_FV_ARB_PORTS
   );
 
 endmodule

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "gsw_fv.svh"
+`include "gsw_fv_arb_ports.svh"
 
 module gsw_fv_wrr_arb #(
   parameter int unsigned N        = 3,
@@ -27,27 +28,15 @@ module gsw_fv_wrr_arb #(
     .N       (N),
     .WEIGHT_W(WEIGHT_W)
   ) u_dut (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (req_i),
-    .weight_i   (weight_i),
-    .advance_i  (advance_i),
-    .gnt_o      (gnt),
-    .gnt_idx_o  (gnt_idx),
-    .gnt_valid_o(gnt_valid)
+    `GSW_FV_ARB_PORTS,
+    .weight_i   (weight_i)
   );
 
   gsw_rr_arb_props #(
     .N       (N),
     .WEIGHT_W(WEIGHT_W)
   ) u_props (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (req_i),
-    .advance_i  (advance_i),
-    .gnt_o      (gnt),
-    .gnt_idx_o  (gnt_idx),
-    .gnt_valid_o(gnt_valid)
+    `GSW_FV_ARB_PORTS
   );
 
 endmodule

@@ -15,6 +15,7 @@ prep -top gsw_fv_wrr_arb
 [files]
 ../../rtl/include/gsw_assert.svh
 gsw_fv.svh
+gsw_fv_arb_ports.svh
 ../../rtl/lib/gsw_rr_arb.sv
 ../../rtl/lib/gsw_wrr_arb.sv
 gsw_rr_arb_props.sv
