@@ -361,22 +361,33 @@ package gsw_model_pkg;
     return dword_t'(dw0);
   endfunction
 
-  function automatic gsw_ref_tlp mem_write(logic [63:0] address, logic [15:0] requester,
-                                       logic [7:0] tag, dword_t payload[$],
-                                       logic [2:0] tc = 0, bit ro = 0, bit ido = 0);
+  // Memory request header, 4DW above 4 GB
+  function automatic gsw_ref_tlp mem_header(logic [63:0] address, logic [15:0] requester,
+                                        logic [7:0] tag, int length_dw, bit with_data,
+                                        logic [2:0] tc, bit ro, bit ido);
     gsw_ref_tlp tlp;
     bit     wide;
+    logic [2:0] fmt;
     logic [3:0] last_be;
     tlp     = new();
     wide    = address[63:32] != 0;
-    last_be = (payload.size() > 1) ? 4'hF : 4'h0;
-    tlp.dws.push_back(make_dw0(wide ? FMT_4DW_DATA : FMT_3DW_DATA, TYPE_MEM, tc, ro, ido,
-                               payload.size()));
+    fmt     = wide ? (with_data ? FMT_4DW_DATA : FMT_4DW_NODATA) :
+                     (with_data ? FMT_3DW_DATA : FMT_3DW_NODATA);
+    last_be = (length_dw > 1) ? 4'hF : 4'h0;
+    tlp.dws.push_back(make_dw0(fmt, TYPE_MEM, tc, ro, ido, length_dw));
     tlp.dws.push_back({requester, tag, last_be, 4'hF});
     if (wide) begin
       tlp.dws.push_back(address[63:32]);
     end
     tlp.dws.push_back({address[31:2], 2'b00});
+    return tlp;
+  endfunction
+
+  function automatic gsw_ref_tlp mem_write(logic [63:0] address, logic [15:0] requester,
+                                       logic [7:0] tag, dword_t payload[$],
+                                       logic [2:0] tc = 0, bit ro = 0, bit ido = 0);
+    gsw_ref_tlp tlp;
+    tlp = mem_header(address, requester, tag, payload.size(), 1'b1, tc, ro, ido);
     foreach (payload[i]) begin
       tlp.dws.push_back(payload[i]);
     end
@@ -388,18 +399,7 @@ package gsw_model_pkg;
                                       logic [7:0] tag, int length_dw,
                                       logic [2:0] tc = 0, bit ro = 0, bit ido = 0);
     gsw_ref_tlp tlp;
-    bit     wide;
-    logic [3:0] last_be;
-    tlp     = new();
-    wide    = address[63:32] != 0;
-    last_be = (length_dw > 1) ? 4'hF : 4'h0;
-    tlp.dws.push_back(make_dw0(wide ? FMT_4DW_NODATA : FMT_3DW_NODATA, TYPE_MEM, tc, ro, ido,
-                               length_dw));
-    tlp.dws.push_back({requester, tag, last_be, 4'hF});
-    if (wide) begin
-      tlp.dws.push_back(address[63:32]);
-    end
-    tlp.dws.push_back({address[31:2], 2'b00});
+    tlp = mem_header(address, requester, tag, length_dw, 1'b0, tc, ro, ido);
     tlp.mask_all();
     return tlp;
   endfunction
@@ -806,6 +806,15 @@ package gsw_model_pkg;
       messages.push_back(request);
     endfunction
 
+    function void log_correctable(int bridge, int bit_num);
+      gsw_bridge target;
+      target = bridges[bridge];
+      target.regs[CFG_AER_COR_STS][bit_num] = 1'b1;
+      if (!target.regs[CFG_AER_COR_MASK][bit_num] && target.report_enable(0)) begin
+        signal(bridge, MSG_ERR_COR);
+      end
+    endfunction
+
     // One error detected at a bridge, with the header of its TLP or none
     function void log_error(int bridge, bit uncorrectable, int bit_num, bit advisory,
                             dword_t header[$]);
@@ -819,10 +828,7 @@ package gsw_model_pkg;
       errors_logged++;
 
       if (!uncorrectable) begin
-        target.regs[CFG_AER_COR_STS][bit_num] = 1'b1;
-        if (!target.regs[CFG_AER_COR_MASK][bit_num] && target.report_enable(0)) begin
-          signal(bridge, MSG_ERR_COR);
-        end
+        log_correctable(bridge, bit_num);
         return;
       end
 
@@ -847,10 +853,7 @@ package gsw_model_pkg;
 
       // A non-fatal error in the role of completer or intermediate receiver is advisory
       if (advisory && !fatal) begin
-        target.regs[CFG_AER_COR_STS][COR_ADVISORY] = 1'b1;
-        if (!target.regs[CFG_AER_COR_MASK][COR_ADVISORY] && target.report_enable(0)) begin
-          signal(bridge, MSG_ERR_COR);
-        end
+        log_correctable(bridge, COR_ADVISORY);
         return;
       end
 
@@ -1065,13 +1068,19 @@ package gsw_model_pkg;
       return NO_PORT;
     endfunction
 
+    function route_t route_without_dest(int src, route_kind_e kind, string reason = "");
+      route_t result;
+      result.kind   = kind;
+      result.dest   = NO_PORT;
+      result.bridge = src;
+      result.reason = reason;
+      return result;
+    endfunction
+
     function route_t route_memory(int src, logic [63:0] address);
       route_t result;
       int     target;
-      result.kind   = ROUTE_UR;
-      result.dest   = NO_PORT;
-      result.bridge = src;
-      result.reason = "";
+      result = route_without_dest(src, ROUTE_UR);
       if (src == UPSTREAM_PORT) begin
         target = first_window(address, NO_PORT);
         if (target != NO_PORT) begin
@@ -1120,10 +1129,7 @@ package gsw_model_pkg;
     function route_t route_completion(int src, logic [7:0] bus);
       route_t result;
       int     target;
-      result.kind   = ROUTE_DISCARD;
-      result.dest   = NO_PORT;
-      result.bridge = src;
-      result.reason = "no destination";
+      result = route_without_dest(src, ROUTE_DISCARD, "no destination");
       target = first_bus_range(bus);
       if (target != NO_PORT && target != src) begin
         result.kind = ROUTE_FORWARD;
@@ -1139,10 +1145,7 @@ package gsw_model_pkg;
     function route_t route_id(int src, logic [7:0] bus);
       route_t result;
       int     target;
-      result.kind   = ROUTE_DISCARD;
-      result.dest   = NO_PORT;
-      result.bridge = src;
-      result.reason = "no destination";
+      result = route_without_dest(src, ROUTE_DISCARD, "no destination");
       target = first_bus_range(bus);
       if (target == src && src != UPSTREAM_PORT && bridges[src].acs_enable(4)) begin
         result.kind   = ROUTE_FORWARD;
@@ -1167,10 +1170,7 @@ package gsw_model_pkg;
       route_t result;
       logic [7:0] bus;
       bit     on_internal;
-      result.kind   = ROUTE_UR;
-      result.dest   = NO_PORT;
-      result.bridge = src;
-      result.reason = "";
+      result = route_without_dest(src, ROUTE_UR);
       if (src != UPSTREAM_PORT) begin
         result.reason = "configuration from below";
         return result;
@@ -1224,10 +1224,7 @@ package gsw_model_pkg;
 
     function route_t route_message(int src, gsw_ref_tlp tlp);
       route_t result;
-      result.kind   = ROUTE_INTERNAL;
-      result.dest   = NO_PORT;
-      result.bridge = src;
-      result.reason = "";
+      result = route_without_dest(src, ROUTE_INTERNAL);
       unique case (tlp.msg_route())
         MSG_ROUTE_RC, MSG_ROUTE_GATHER: begin
           if (is_internal_message(tlp)) begin
@@ -1260,10 +1257,7 @@ package gsw_model_pkg;
       if (tlp.is_cfg()) begin
         result = route_config(src, tlp);
       end else if (tlp.is_io() || tlp.is_atomic()) begin
-        result.kind   = ROUTE_UR;
-        result.dest   = NO_PORT;
-        result.bridge = src;
-        result.reason = "I/O or AtomicOp";
+        result = route_without_dest(src, ROUTE_UR, "I/O or AtomicOp");
       end else if (tlp.is_cpl()) begin
         result = route_completion(src, tlp.target_bus());
       end else if (tlp.is_msg()) begin
