@@ -1310,14 +1310,7 @@ endtask
 // ============================================================================
 // Dispatch
 // ============================================================================
-// Under Verilator a forked test becomes a coroutine of its own, which keeps
-// the generated code small. The simulator calls each test in place, so that
-// the random streams of every test stay as they were.
-`ifdef VERILATOR
-  `define GSW_TEST(call) fork call; join
-`else
-  `define GSW_TEST(call) call;
-`endif
+`include "gsw_test_call.svh"
 
 task automatic gsw_run_test(input string name, output bit found);
   found = 1'b1;

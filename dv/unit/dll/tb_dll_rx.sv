@@ -2,16 +2,7 @@
 // tb_dll_rx.sv : receive data link layer unit testbench
 // ============================================================================
 
-// Under Verilator a forked test becomes a coroutine of its own, which keeps
-// the generated code small. The simulator calls each test in place, so that
-// the random streams of every test stay as they were.
-`ifndef GSW_TEST
-`ifdef VERILATOR
-  `define GSW_TEST(call) fork call; join
-`else
-  `define GSW_TEST(call) call;
-`endif
-`endif
+`include "gsw_test_call.svh"
 
 module tb_dll_rx;
 
