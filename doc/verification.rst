@@ -375,22 +375,24 @@ freed by proving the reset value of the DLLP enable (row 5) equivalent in the
 port. Three error rows (22 to 24) left the table when the configuration write
 merge moved into the control package, because their lines were in the removed
 copies, and rows 32 to 34 were drawn for the error unit in their place. Row 25
-follows its line and was not run again after the move.
+follows its line. Rows 35 to 45 were drawn later, each on the new logic of a
+fix, and the rows whose lines moved with later changes follow their lines with
+the same fault.
 
 ============ ======= ================= ================ ======== ======== ========
 Unit         Drawn   Killed, own test  Killed, other    Proved   Waived   Survived
 ============ ======= ================= ================ ======== ======== ========
 dl_rx        3       2                 0                0        1        0
 dl_tx        3       2                 0                1        0        0
-buffer       3       2                 0                0        1        0
+buffer       4       2                 1                0        1        0
 interrupts   4       3                 0                1        0        0
 config       3       2                 1                0        0        0
-link         2       1                 1                0        0        0
+link         4       1                 3                0        0        0
 transaction  3       2                 1                0        0        0
 errors       4       2                 2                0        0        0
-queues       2       2                 0                0        0        0
-egress       3       3                 0                0        0        0
-Total        30      21                5                2        2        0
+queues       3       2                 1                0        0        0
+egress       7       3                 4                0        0        0
+Total        38      21                13               2        2        0
 ============ ======= ================= ================ ======== ======== ========
 
 The units run against these tests of their own: ``random_mix_irq``
@@ -610,10 +612,8 @@ list of missed lines and branches are written to ``build/coverage``.
 5.8 Not Yet Run
 ===============
 
-Place and route and the equivalence of the routed netlists were run unit by
-unit (``make pnr-<unit>``), not in one call of ``make pnr``. The logic of the
-slices outside the listed units is not laid out (``make pnr-glue`` counts it),
-the header store does not route clean, and the units laid out before their
-ports were timed against the virtual clock were not run again. Each of these
-is listed in the known issues. The gate-level tests (``make gate``) were run
-for every slice.
+Place and route, the equivalence of the routed netlists and the gate-level
+tests were run in one call of ``make pnr`` on the RTL of this tree, and
+``make synth`` on all three slices. The logic of the slices outside the listed
+units is not laid out (``make pnr-glue`` counts it). None of these runs is
+part of ``.ci/run``.

@@ -85,8 +85,10 @@ into the testbench as assertions.
 line naming any tool it cannot install. `make test` runs every unit and
 top-level test in the simulator and in Verilator, and the top-level tests once
 more from a random start state. Verilator builds each testbench once, with
-line, branch and cover-point coverage, while the simulator runs, and the
-Verilator runs of a testbench start as soon as its build is done.
+line, branch and cover-point coverage and its per-cycle code optimized, while
+the simulator runs, and the Verilator runs of a testbench start as soon as its
+build is done. The simulator keeps the compile of a testbench for the
+four-state runs that follow it.
 `make coverage` then merges the coverage of every Verilator run and grades
 the RTL against its targets. The root-complex test (`dv/cocotb`) runs in the
 simulator under cocotb 2.1 with cocotbext-pcie 0.2.16, which `make test`
@@ -99,7 +101,7 @@ unit, because both are past 40,000 cells and have no size parameter. The units
 are listed in `syn/pnr.mk`, which also gives the reduced sizes at which the
 free maps (128 rows a bank), the buffer accounting (three of its eight
 partitions) and the data banks (128 bits of a cell) are laid out. The header
-store (38,927 cells) is laid out at full size, and the end status of the queue
+store (38,372 cells) is laid out at full size, and the end status of the queue
 manager as one of its eight partition units (`gsw_qm_fin_part`). A repeated
 unit is laid out once. Each unit is laid out, timed at both corners and proved
 equal to its RTL, from one configuration (`syn/pnr/config.mk`) and one SDC
@@ -118,7 +120,7 @@ arrival of `clk_i` at the unit's registers, so a port is timed as if the
 neighbouring register sat behind the same tree. The timing report shows this
 latency as the clock network delay of `clk_io`. In `gsw_hdr_store`
 (`make pnr-gsw_hdr_store`, `pnr_port_paths.rpt`) the reset input starts at
-387.4 ps on `clk_io` and ends at a register whose clock arrives at 354.3 ps at
+395.4 ps on `clk_io` and ends at a register whose clock arrives at 358.1 ps at
 WC. The latency is taken from the WC tree for both corners, so output hold at
 BC is judged pessimistically and met with hold buffers, which the hold repair
 after the clock tree and after the global route may add up to half the cells
@@ -162,33 +164,32 @@ that produced it; the targets are the statement of work's.
 | Egress beats carrying TLP bytes with Acks 1 us late | 99.38% (worst start) | at least 97% | `make test` (replay_window) |
 | Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC, also with reads from all seven drives | the same | `make test` (credit_example, credit_example_sources) |
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
-| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +240.8 ps (79,621 cells) | at least 0 | the synthesis of `make synth-gsw_ctrl`, run by `make gate-gsw_ctrl` |
-| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +46.6 ps with PORT_ID 0 (69,902 cells); -56.6 ps on 3 endpoints with PORT_ID 1, +35.2 ps or more with the other six | at least 0 | `make synth-gsw_port`; the other port numbers by the synthesis step of `make gate-gsw_port` |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | -327.6 ps on 388 endpoints (938,109 cells) | at least 0 | the synthesis of `make synth-gsw_core`, run by `make gate-gsw_core` |
+| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +269.6 ps (83,176 cells) | at least 0 | `make synth` (gsw_ctrl) |
+| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +252.1 ps with PORT_ID 0 (73,911 cells); +139.9 ps or more with each of the other seven (PORT_ID 2 worst) | at least 0 | `make synth` (gsw_port); the other port numbers by the synthesis step of `make gate-gsw_port`, which builds as `make synth` does |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | +110.8 ps (1,075,284 cells) | at least 0 | `make synth` (gsw_core) |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model, 12-bit counts that wrap, rewinds walked over several cycles | 153,136 states, no error | no error | `make model` |
-| Planted faults | 37 rows: 34 killed or proved equivalent, faults 1 and 31 waived, fault 40 survives and is listed | every one killed, proved or waived (two waivers at most) | `make mutants` |
-| Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 10 of 12 proved, all full (none bounded); buf_free and buf_free_b13 undecided and listed | every proof complete | `make formal` |
-| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | all 22 units routed with no open net and no violation, setup and hold met at WC and BC (worst setup +156.4 ps in `gsw_hdr_store`, worst hold +5.3 ps in `gsw_buf_discard`) and proved equal to their RTL, in one `make pnr` call; `gsw_egr_end` changed after that call and was laid out again alone with the same result (`make pnr-gsw_egr_end`) | every unit | `make pnr` |
-| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 560,421 cells), the core slice (939,304 cells) and the control slice (79,621 cells), within `make pnr`; the core slice run again after the change to `gsw_egr_end` | passes | `make gate` |
-| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.2% of 5,022 lines, 94.2% of 1,726 branches, 72 of 74 cover points (157 of 158 runs; the Verilator run of intx_swizzle leaves no file) | 90%, 90%, every cover point | `make coverage` |
+| Planted faults | 38 rows: 36 killed, faults 1 and 31 waived | every one killed, proved or waived (two waivers at most) | `make mutants` |
+| Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 12 of 12 proved, all full (none bounded) | every proof complete | `make formal` |
+| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | all 22 units routed with no open net and no violation, setup and hold met at WC and BC (worst setup +67.2 ps in `gsw_buf_link`, worst hold +5.3 ps in `gsw_buf_discard`) and proved equal to their RTL, in one `make pnr` call | every unit | `make pnr` |
+| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 585,010 cells), the core slice (1,075,284 cells) and the control slice (83,176 cells), within `make pnr` | passes | `make gate` |
+| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.2% of 5,066 lines, 94.2% of 1,739 branches, 74 of 74 cover points (160 of 160 runs) | 90%, 90%, every cover point | `make coverage` |
 
 Each top-level test runs from a four-state start and from a random start state,
 and the worst of the two is given. The traffic figures and the worked example
 were measured in the simulator on this tree. `.ci/run` on a clean clone with an
-empty HOME ended with 482 passed and 0 failed after 86 minutes, past the hour
-aimed at. Six checks were reported as known issues: the two undecided proofs,
-planted fault 40, the Verilator run of intx_swizzle (which reached the
-20-minute limit of a run with no output), the coverage runs that lack its file,
-and the two cover points not hit. Two planted faults are waived.
-`make pnr` lays out every unit in one call and then runs `make gate`; the
-logic of the slices outside the units is not laid out.
+empty HOME ended with 495 passed and 0 failed after 63 minutes, with no check
+reported as a known issue and two planted faults waived. `make synth`,
+`make pnr` (which runs `make gate`) and `make pnr-glue` were run on the RTL of
+this tree outside CI. The logic of the slices outside the units is not laid
+out.
 
-This tree is not release 1.0. The buffer-and-queue slice misses 450 MHz in
-synthesis, the port slice misses it with PORT_ID 1, two proofs are undecided,
-planted fault 40 survives, two cover points are not hit, `.ci/run` takes longer
-than an hour, and the short-list weakness of the read engine remains, as the
-known issues state.
+This tree is not release 1.0, because `.ci/run` took 63 minutes, past the hour
+that the release asks for (known issue `ci-time`). The other conditions of the
+release hold on it: every traffic target, 450 MHz in synthesis on all three
+slices, every unit laid out clean in one `make pnr` call with `make gate`
+passing, every proof complete, every cover point hit, no surviving planted
+fault beyond the two waivers, and no failing test in the known issues.
 
 ## Known issues
 
