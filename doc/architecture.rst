@@ -145,21 +145,30 @@ rows. A cell address is ``{bank[3:0], row[8:0]}``. Payload DW *k* of a TLP is
 placed in cell *k* / 8 at lane *k* mod 8, so the ingress realigns by the header length
 and the egress realigns back. Headers never occupy cells.
 
-The egress read engines register their read requests, and a requested bank is
-claimed by exactly one of them. The set of claimed banks is therefore the OR of
-the requests and is known at the start of the cycle. In that cycle each claimed
-bank is granted round-robin and the writes of the cycle are matched to
-unclaimed banks in three phases: tail-creating writes that cannot reuse their
-own tail bank take tail-free banks, then tail-creating writes that can, then
-all other writes. Within a phase the writes that waited in the previous cycle
-are matched first and the rest follow in port order, and each write prefers
-the bank with the most free rows. The head of the port order moves on by one
-port every cycle. With a fixed order the first port would always take the
-top-ranked bank, which would then keep its rows while the other banks fill,
-and the last writes into a nearly full buffer would meet a single bank. With at most eight reads and eight tails
-this always finds a bank for every write while no bank is full. A write that
-finds none waits in a four-cell FIFO of its port and is granted ahead of reads
-next cycle. The wait is counted.
+Each egress read engine presents one registered cell read request. A bank
+that one or more engines request is claimed, so the set of claimed banks is
+the OR of the requests and is known at the start of the cycle. Each claimed
+bank grants one of its requests round robin, and an engine that is not granted
+presents the same request again in the next cycle. The writes of the cycle are
+matched to unclaimed banks in three phases: tail-creating writes that cannot
+reuse their own tail bank take tail-free banks, then tail-creating writes that
+can, then all other writes. Within a phase the writes that waited in the
+previous cycle are matched first and the rest follow in port order, and each
+write prefers the bank with the most free rows. The head of the port order
+moves on by one port every cycle. With a fixed order the first port would
+always take the top-ranked bank, which would then keep its rows while the
+other banks fill, and the last writes into a nearly full buffer would meet a
+single bank. With at most eight reads and eight tails this always finds a bank
+for every write while no bank is full. A write that finds none is refused. It
+waits in the four-cell FIFO of its port, and each cycle that it waits is
+counted in WRITE_WAIT of the port.
+
+The cycle after a refusal is a write-priority cycle. In it the matching
+ignores the claims and offers every bank that shows a free row to the writes,
+and a read is granted only on a bank that shows none, which no write can take.
+A full buffer is therefore still read. The priority is a register of the
+scheduler, set by the refusal, so the read grants never wait for the matching.
+What this costs the reads is given in 1.3.2.
 
 A write that has waited is refused again only when every bank it may use is
 taken by a write of an earlier phase or by an earlier waiting write, or when
@@ -170,13 +179,19 @@ given below. A write therefore waits at most one cycle while a bank it may use
 is left untaken, which the four-cell FIFO covers. This bound is asserted in
 the scheduler (``wait_bound``).
 
-The bank order advances by one odd-even transposition step a cycle and is
-also held as a matrix of bank pairs. The matching ranks each bank by counting
-the banks above it in that matrix, so the order is never decoded or permuted
-on the matching path. The matching reads registers only, and its result is
-registered before it reaches a bank. Reads and writes for one bank access are therefore decided
-together, one cycle ahead, on one claim vector, so a bank never sees both.
-The bank pipeline is given below for a request presented in cycle *n*.
+The bank order advances by one odd-even transposition step a cycle and is also
+held as a matrix of bank pairs. The matching ranks each bank by counting the
+banks above it in that matrix, so the order is never decoded or permuted on
+the matching path. The matching starts from registers and from two-way selects
+between registers: the registered read requests, the priority register, the
+ranking matrix, the prefetched rows of the free maps, and the cells at the
+heads of the ingress FIFOs with flags registered for both outcomes of the
+grant in flight. Its result (grants, rows, write enables, write-data selects
+and read selects) is registered before it reaches a bank. Reads and writes for
+one bank access are therefore decided together, one cycle ahead, on one claim
+vector, so a bank never sees both. The buffer and queue slice meets 450 MHz
+with this matching in synthesis (``make synth``). The bank pipeline is given
+below for a request presented in cycle *n*.
 
 ======= =================================================================
 Cycle   Work
@@ -292,6 +307,73 @@ and 4,096 shared cells, which is the whole buffer, and the credits advertised
 stay backed. The header entry returns with the cells, and the header credit
 rules of section 1.4 keep an entry behind every advertised header credit. A
 write waits only under the rules of section 1.3, and not because returns lag.
+
+1.3.2 Read Wait
+---------------
+
+A read loses its bank only to the write priority of 1.3. In cycle *n* every
+read request for bank *b* is refused when a write was refused in cycle *n* − 1
+and bank *b* shows a free row in cycle *n*. This holds whether or not a write
+takes bank *b*, and the round-robin pointer of the bank does not move.
+Otherwise each requested bank grants one of its requests. A cycle in which the
+request of an engine is refused in this way is a lost read cycle of that
+engine. A read of a bank that shows no free row is never refused, so the reads
+of full banks go on.
+
+A write is refused in a write-priority cycle exactly when one of the cases
+below holds in that cycle.
+
+* More writes ask than banks show a free row.
+* More tail-creating writes that cannot reuse their own tail bank ask than
+  banks show a free row and may take a new tail under the tail rule of 1.3.
+* Two writes are due to write link entries into the link RAM of one bank.
+
+While none of these cases holds in any write-priority cycle, a read never
+loses its bank in two cycles in a row, and an engine has at most ⌈*N*/2⌉ lost
+read cycles in any *N* consecutive cycles. The first two cases cannot hold in
+a cycle in which at least eight banks show a free row, because at most eight
+writes ask and a port whose tail sits in one of those banks reuses it. The
+third needs two ports whose tails share a bank to be due to write link entries
+in the same cycle, at the end of a group after the first or at the last cell
+of a TLP of more than four cells. Tails share a bank only after a tail-
+creating write has taken a bank with one tail, in the cycle after a refused
+tail-creating write (1.3).
+
+This bound is reached when banks 8 to 15 are full and the eight engines read
+banks 0 to 7, which hold the free rows (design review U3). Every fresh write
+is then refused in the cycles without priority, the writes that waited take
+banks 0 to 7 in the next cycle, and the reads of those banks lose every other
+cycle for as long as fresh writes arrive. Only the third case can make them
+lose two cycles in a row there.
+
+Outside this bound a read loses its bank in consecutive cycles for as long as
+a write is refused in every cycle, and the specification gives no bound on
+the length of such a run. It ends in the cycle after the first cycle with no
+refused write, or once the bank shows no free row. With the free rows in a
+single bank and two or more ports writing, the first case holds in every
+write-priority cycle, so the reads of that bank lose every cycle until the
+writes stop waiting or the bank shows no free row.
+
+An engine whose request is refused presents it again in the next cycle, so a
+lost read cycle delays the cells of its TLP by a cycle and loses nothing. The
+engine reads at most one cell a cycle against the 0.547 beats a cycle that the
+link takes. Lost cycles leave the port without a beat only once the data FIFO
+of the engine and the beat FIFO of the port are both empty in an open TLP,
+which a run of lost cycles, or a loss in every other cycle over a long TLP,
+can bring about. The TLP is then nullified and sent again in full, as after
+any underrun (1.6). The engine drops the later TLPs that it has issued but not
+started and returns their credits, every queue of the egress rewinds, and the
+cells stay held until a send without nullification. No TLP is therefore lost,
+duplicated or taken out of the order of its queue. Every engine whose bank
+shows a free row loses the same write-priority cycle, so several egress ports
+can underrun together. A refused write waits in its FIFO and loses nothing,
+within the wait bound of 1.3 (see design review U2 for free rows in fewer
+banks than writing ports).
+
+What is seen at the egress port and in the counters is given in
+:doc:`interface` 3.6.6, and the signals that a testbench may observe to count
+lost read cycles and the spread of free rows between banks are given in
+:doc:`verification` 5.1.
 
 1.4 Buffer Accounting
 =====================
