@@ -535,6 +535,48 @@ the switch, and its requester's completion timeout covers it, as for a request
 lost on the link. Everything still in the buffer slice for the port is handled
 by the rules above.
 
+3.6.6 Underrun and Resend
+-------------------------
+
+A TLP that is sent cut-through can run out of beats at the egress before its
+end. This happens when the ingress has not yet written a cell of the TLP, and
+when the cell reads of the egress port were refused because buffer writes
+waited for a bank. The second needs a nearly full buffer, and when and how
+often it can happen is given in :doc:`architecture` 1.3.2. In either case the
+following is seen at the egress port.
+
+* The TLP ends early with ``nullify`` set, as given in 3.6.5, and the link
+  partner discards it.
+* The same TLP is sent again later in full, from its first beat, with the
+  same header and payload, unless its received copy failed (3.6.5) or the
+  port is flushed first.
+* The TLPs that the port had selected behind it and not started are not sent
+  then. They are selected again and each is sent once.
+* The TLPs from one ingress port on one VC and of one class (posted,
+  non-posted or completion) keep their order, and the ordering rules of 3.6.4
+  hold among all TLPs sent. No TLP is lost, and none is sent twice without
+  nullification.
+
+The counters of the ports change as below for a nullified send and its resend.
+
+============ ==================================================================
+Counter      Effect
+============ ==================================================================
+TLP_TX       Counts the TLP once, at the send without nullification
+BYTES_TX     Counts the bytes of the resend and, as for any nullified TLP, the
+             bytes of the beats of the nullified send before its closing beat
+REPLAY       Unchanged, because neither send is a replay of the data link layer
+WRITE_WAIT   Counts, at the ingress port of each waiting write, every cycle in
+             which a buffer write of that port waited
+============ ==================================================================
+
+No counter counts refused reads or nullified sends. A read is refused for the
+writes only in a cycle in which WRITE_WAIT of at least one port counts, so
+over any interval the cycles in which the reads of one egress port are refused
+for the writes never exceed the sum of the increases of WRITE_WAIT over the
+eight ports, taken with the lag of :doc:`registers` 4.2.1. While no WRITE_WAIT
+counter changes, no read is refused for the writes.
+
 3.7 Per-Port Events
 ===================
 
