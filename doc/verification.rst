@@ -68,6 +68,37 @@ write handshake of its AXI write, which the link monitor sees, or at the last
 beat of its configuration write, and every TLP whose last beat came 48 or more
 cycles before it must be flushed (:doc:`interface` 3.11.3).
 
+Tests of the read wait (:doc:`architecture` 1.3.2) may observe the signals
+below inside the design, and no others. In the buffer unit testbench the first
+three are ports of ``gsw_buf``. In the top-level testbench they are the nets
+of the same names that connect ``gsw_buf`` inside ``gsw_core``.
+
+================================= =========================================== ====================================================
+Buffer unit testbench             Top-level testbench                         Meaning
+================================= =========================================== ====================================================
+``tb_buf.u_dut.write_wait_o[p]``  ``tb_top.u_dut.u_core.write_wait[p]``       The write of source *p* asked in the previous cycle
+                                                                              and was not granted. A cycle with any bit set is a
+                                                                              write-priority cycle
+``tb_buf.u_dut.cell_rd_i[e]``     ``tb_top.u_dut.u_core.cell_rd_req[e]``      Cell read request of egress engine *e* (``valid``,
+                                                                              ``addr.bank``, ``addr.row``), held until granted
+``tb_buf.u_dut.cell_rd_gnt_o[e]`` ``tb_top.u_dut.u_core.cell_rd_gnt[e]``      The request of engine *e* is granted in this cycle
+``tb_buf.u_dut.free_rows[b]``     ``tb_top.u_dut.u_core.u_buf.free_rows[b]``  Free rows of bank *b*, 0 to 512, prefetched rows
+                                                                              included. Falls in the cycle of the bank write and
+                                                                              rises when a returned row reaches the free map
+``tb_buf.u_dut.row_valid[b]``     ``tb_top.u_dut.u_core.u_buf.row_valid[b]``  Bank *b* shows a free row to the matching in this
+                                                                              cycle
+``tb_buf.u_dut.tail_valid[p]``    ``tb_top.u_dut.u_core.u_buf.tail_valid[p]`` Source *p* holds a tail, as the matching sees it
+``tb_buf.u_dut.tail_bank[p]``     ``tb_top.u_dut.u_core.u_buf.tail_bank[p]``  Bank of that tail
+================================= =========================================== ====================================================
+
+At these signals a lost read cycle of engine *e* shows as a cycle in which
+its request is valid and no engine whose request names the same bank is
+granted. The spread of free
+rows in a cycle is the largest ``free_rows`` of the 16 banks less the
+smallest. Lost read cycles and the spread can be counted from the first three
+rows and ``free_rows`` alone. ``row_valid`` and the tails show which case of
+:doc:`architecture` 1.3.2 applies.
+
 A test ends with the line ``RESULT: PASS name`` or ``RESULT: FAIL name``, and a
 target test also prints a ``FIGURE:`` line with its measured value.
 
