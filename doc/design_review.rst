@@ -203,10 +203,14 @@ the README and the known issues.
 |      | write slots of cycle n in n - 1. With eight  |           | requests that the engines present a cycle    | reads refused with fixed slots);   |
 |      | reads on a new set of banks every cycle, one |           | ahead passed the top-level tests with the    | make synth                         |
 |      | bank read in n is always a slot, so a read   |           | latency unchanged, but at +17.4 ps in        |                                    |
-|      | or a write must wait in every cycle, and     |           | synthesis against +110.8 ps, and need the    |                                    |
-|      | refused writes would grow without bound.     |           | buffer testbench to drive the early request. |                                    |
-|      |                                              |           | The matching stays as in R4 (known issue     |                                    |
-|      |                                              |           | bank-choice-ahead).                          |                                    |
+|      | or a write must wait in every cycle, and     |           | synthesis against +110.8 ps for the matching |                                    |
+|      | refused writes would grow without bound.     |           | of that time, and need the buffer testbench  |                                    |
+|      |                                              |           | to drive the early request. The matching as  |                                    |
+|      |                                              |           | built (architecture 1.3) reads registered    |                                    |
+|      |                                              |           | requests, ranking and rows, and its result   |                                    |
+|      |                                              |           | is registered before the bank access. The    |                                    |
+|      |                                              |           | buffer and queue slice meets 450 MHz with it |                                    |
+|      |                                              |           | (+57.6 ps).                                  |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | C1   | A credit-availability register defined as    | high      | The register holds the Credit Limit minus    | credit_example;                    |
 |      | what is left after every TLP in the check    |           | Credits Consumed minus the TLP in the issue  | credit_example_sources;            |
@@ -313,13 +317,16 @@ the README and the known issues.
 |      | reserves found rows in one bank (7 of 16     |           |                                              |                                    |
 |      | runs).                                       |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
-| U3   | Writes that waited take claimed banks in the | medium    | None yet. Reads lose their bank only in the  | known issue read-wait              |
-|      | next cycle, so a read engine whose bank      |           | cycle after a refused write, and a write now |                                    |
-|      | ranks first can be refused in every other    |           | waits at most one cycle, so this needs most  |                                    |
-|      | cycle for as long as fresh writes find only  |           | unclaimed banks full. No TLP is lost.        |                                    |
-|      | full unclaimed banks (banks 8 to 15 full,    |           |                                              |                                    |
-|      | bank 0 with 300 rows). Its TLPs underrun and |           |                                              |                                    |
-|      | are sent again.                              |           |                                              |                                    |
+| U3   | Writes that waited take claimed banks in the | medium    | None, a limit stated in architecture 1.3.2   | read_wait_bound (buffer unit);     |
+|      | next cycle, so a read engine whose bank      |           | and interface 3.6.6. A read loses its bank   | bank_near_full                     |
+|      | ranks first can be refused in every other    |           | only in the cycle after a refused write and  |                                    |
+|      | cycle for as long as fresh writes find only  |           | only while its bank shows a free row. With   |                                    |
+|      | full unclaimed banks (banks 8 to 15 full,    |           | eight or more banks showing a free row it    |                                    |
+|      | bank 0 with 300 rows). Its TLPs underrun and |           | loses two cycles in a row only when two      |                                    |
+|      | are sent again.                              |           | ports whose tails share a bank are due link  |                                    |
+|      |                                              |           | writes together. A TLP that runs dry is      |                                    |
+|      |                                              |           | nullified and sent again in full, and no TLP |                                    |
+|      |                                              |           | is lost.                                     |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | U4   | A row returned to a group in the cycle in    | high      | The free-map proofs show that every row      | make formal (buf_free,             |
 |      | which the window loads that group could be   |           | returned is offered again and that no row is | buf_free_b13); cell_conservation   |
