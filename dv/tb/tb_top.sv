@@ -446,21 +446,17 @@ module tb_top;
   // Tests
   // ==========================================================================
   `include "gsw_smoke.svh"
-  `include "gsw_tests.svh"
-  `include "gsw_tests_reset.svh"
+  `include "gsw_tests_common.svh"
+  `include "gsw_tests_credit.svh"
+  `include "gsw_tests_dll.svh"
+  `include "gsw_tests_buffer.svh"
   `include "gsw_tests_order.svh"
-  `include "gsw_tests_review.svh"
-  `include "gsw_tests_close.svh"
-  `include "gsw_tests_weak.svh"
-  `include "gsw_tests_walk.svh"
-  `include "gsw_tests_rate.svh"
-  `include "gsw_tests_under.svh"
-  `include "gsw_tests_chase.svh"
-  `include "gsw_tests_edge.svh"
-  `include "gsw_tests_rewind.svh"
-  `include "gsw_tests_pair.svh"
-  `include "gsw_tests_bank.svh"
-  `include "gsw_tests_held.svh"
+  `include "gsw_tests_egress.svh"
+  `include "gsw_tests_err.svh"
+  `include "gsw_tests_irq.svh"
+  `include "gsw_tests_config.svh"
+  `include "gsw_tests_reset.svh"
+  `include "gsw_tests_traffic.svh"
 
   initial begin
     bit found;
@@ -479,24 +475,16 @@ module tb_top;
     if (test_name == "smoke") begin
       test_smoke();
     end else begin
-      gsw_run_test(test_name, found);
-      if (!found) gsw_run_reset_test(test_name, found);
-      if (!found) gsw_run_err_test(test_name, found);
+      gsw_run_credit_test(test_name, found);
+      if (!found) gsw_run_dll_test(test_name, found);
+      if (!found) gsw_run_buffer_test(test_name, found);
       if (!found) gsw_run_order_test(test_name, found);
-      if (!found) gsw_run_review_test(test_name, found);
-      if (!found) gsw_run_close_test(test_name, found);
-      if (!found) gsw_run_cover_test(test_name, found);
-      if (!found) gsw_run_replay_test(test_name, found);
-      if (!found) gsw_run_weak_test(test_name, found);
-      if (!found) gsw_run_walk_test(test_name, found);
-      if (!found) gsw_run_rate_test(test_name, found);
-      if (!found) gsw_run_under_test(test_name, found);
-      if (!found) gsw_run_chase_test(test_name, found);
-      if (!found) gsw_run_edge_test(test_name, found);
-      if (!found) gsw_run_rewind_test(test_name, found);
-      if (!found) gsw_run_pair_test(test_name, found);
-      if (!found) gsw_run_bank_test(test_name, found);
-      if (!found) gsw_run_held_test(test_name, found);
+      if (!found) gsw_run_egress_test(test_name, found);
+      if (!found) gsw_run_err_test(test_name, found);
+      if (!found) gsw_run_irq_test(test_name, found);
+      if (!found) gsw_run_config_test(test_name, found);
+      if (!found) gsw_run_reset_test(test_name, found);
+      if (!found) gsw_run_traffic_test(test_name, found);
       if (!found) tb_error($sformatf("no test named %s", test_name));
     end
     finish_test();

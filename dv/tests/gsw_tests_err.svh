@@ -1,37 +1,70 @@
 // ============================================================================
-// gsw_tests_err.svh : error, containment and access control tests
+// gsw_tests_err.svh : top-level tests of errors and containment
 // ============================================================================
 
 /* verilator lint_off IMPURE */
 
-localparam int          CFG_DEV_CTL      = 'h48;
-localparam int          CFG_AER_UNC_STS  = 'h144;
+// ============================================================================
+// Malformed and poisoned TLPs
+// ============================================================================
+task automatic test_malformed();
+  gsw_tlp tlp;
+
+  bring_up();
+  keep_received(1'b0);
+
+  // TC7 leaves the VC0 map of bridge 3 with no VC1 to take it
+  host_cfg_write(3, CFG_VC0_CTRL, 32'h0000_007F);
+
+  // Length field against payload, both ways, and a payload over 512 bytes
+  tlp = make_write(0, 2, 8);
+  tlp.hdr[0][9:0] = 10'd9;
+  partners[0].send(tlp);
+  tlp = make_write(0, 2, 8);
+  tlp.hdr[0][9:0] = 10'd7;
+  partners[0].send(tlp);
+  partners[0].send(make_write(0, 2, 132));
+  tlp = make_read(0, 2, 4);
+  tlp.payload.push_back(32'h0BAD_0BAD);
+  partners[0].send(tlp);
+
+  // Unmapped TCs at the egress and at the ingress, and a configuration request on TC1
+  partners[0].send(make_write(0, 3, 4, 7));
+  partners[3].send(make_write(3, 0, 4, 7));
+  partners[3].send(make_read(3, 0, 4, 7));
+  partners[0].send(make_write(0, 5, 4, 7));
+  tlp = tlp_cfg(1'b0, 1'b1, INTERNAL_BUS, 5'd1, 3'd0, 'h00, HOST_RID, next_tag(0));
+  tlp.hdr[0][22:20] = 3'd1;
+  partners[0].send(tlp);
+
+  // A TLP prefix ahead of a one-DW write
+  send_raw(0, 32'h9000_0000, {FMT_3DW_DATA, TYPE_MRD, 24'h00_0001}, {HOST_RID, 8'h00, 8'h0F}, 2,
+           port_window(2));
+
+  // Poisoned TLPs are forwarded unchanged
+  tlp = make_write(0, 4, 16);
+  tlp_set_poisoned(tlp);
+  partners[0].send(tlp);
+  tlp = make_write(6, 0, 3);
+  tlp_set_poisoned(tlp);
+  partners[6].send(tlp);
+
+  // Traffic after the errors still flows
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    partners[port].send(make_write(port, other_port(port), random_length()));
+  end
+  model_close();
+endtask
+
+// ============================================================================
+// Settings
+// ============================================================================
 localparam int          CFG_AER_UNC_MASK = 'h148;
 localparam int          CFG_AER_UNC_SEV  = 'h14C;
-localparam int          CFG_AER_COR_STS  = 'h150;
+
 localparam int          CFG_AER_COR_MASK = 'h154;
-localparam int          CFG_ACS_CTL      = 'h184;
-localparam int          CFG_DPC_CTL      = 'h1A4;
-localparam int          CFG_DPC_STS      = 'h1A8;
-localparam logic [15:0] AXI_INT_CA_CPL   = 16'h0040;
+
 localparam logic [15:0] AXI_INT_FWD_DROP = 16'h004C;
-localparam logic [15:0] PORT_POSTED_DROP = 16'h0078;
-localparam logic [15:0] PORT_CPL_DROP    = 16'h007C;
-localparam bit   [7:0]  FOREIGN_BUS      = 8'h70;
-
-localparam int ERR_OFFSETS[16] = '{'h140, 'h144, 'h148, 'h14C, 'h150, 'h154, 'h158, 'h15C,
-                                   'h160, 'h164, 'h168, 'h180, 'h184, 'h1A0, 'h1A4, 'h1A8};
-
-// ============================================================================
-// Helpers
-// ============================================================================
-// Configuration write through the management window, told to the model once done
-task automatic err_cfg_write(input int bridge, input int offset, input logic [31:0] data,
-                             input logic [3:0] strobe);
-  axi_write(cfg_window(bridge, offset), data, strobe);
-  model_env.mgmt_write(bridge, offset / 4, strobe, data, model_env.axi_write_taken);
-  model_env.take_model_events();
-endtask
 
 // ============================================================================
 // Wait of a released or returning port
@@ -105,75 +138,19 @@ task automatic release_dpc_counted(input int bridge, output logic [31:0] dropped
   end
 endtask
 
-task automatic check_err_regs(input int bridge);
-  foreach (ERR_OFFSETS[index]) begin
-    check_cfg_window(bridge, ERR_OFFSETS[index]);
-  end
-  $display("NOTE  bridge %0d: uncorrectable %08h correctable %08h pointer %0d DPC %08h", bridge,
-           model_env.model.bridges[bridge].regs[gsw_model_pkg::CFG_AER_UNC_STS],
-           model_env.model.bridges[bridge].regs[gsw_model_pkg::CFG_AER_COR_STS],
-           model_env.model.bridges[bridge].regs[gsw_model_pkg::CFG_AER_CTRL],
-           (bridge == 0) ? 32'h0 : model_env.model.bridges[bridge].regs[gsw_model_pkg::CFG_DPC_STATUS]);
-endtask
-
 task automatic check_all_err_regs();
   for (int bridge = 0; bridge < NUM_PORTS; bridge++) begin
     check_err_regs(bridge);
   end
 endtask
 
-task automatic clear_err_status(input int bridge);
-  err_cfg_write(bridge, CFG_AER_UNC_STS, 32'hFFFF_FFFF, 4'hF);
-  err_cfg_write(bridge, CFG_AER_COR_STS, 32'hFFFF_FFFF, 4'hF);
-endtask
-
-// Device Control enables (COR, NONFATAL, FATAL, UR) and Command SERR# Enable
-task automatic set_reporting(input int bridge, input bit [3:0] enables, input bit serr);
-  err_cfg_write(bridge, CFG_DEV_CTL, {24'h0, 4'h1, enables}, 4'b0001);
-  err_cfg_write(bridge, CFG_COMMAND, {23'h0, serr, 8'h00}, 4'b0010);
-endtask
-
 task automatic set_bridge_serr(input int bridge, input bit enable);
   err_cfg_write(bridge, CFG_BRIDGE_CTRL, {14'h0, enable, 17'h0}, 4'b0100);
 endtask
 
-task automatic set_acs(input int bridge, input bit [4:0] enables);
-  err_cfg_write(bridge, CFG_ACS_CTL, {11'h0, enables, 16'h0}, 4'b0100);
-endtask
-
-// Trigger Enable, Completion Control, Interrupt Enable and ERR_COR Enable
-task automatic set_dpc(input int bridge, input bit [1:0] trigger, input bit abort,
-                       input bit err_cor = 1'b0);
-  err_cfg_write(bridge, CFG_DPC_CTL, {11'h0, err_cor, 1'b0, abort, trigger, 16'h0}, 4'b0100);
-endtask
-
-task automatic release_dpc(input int bridge);
-  err_cfg_write(bridge, CFG_DPC_STS, 32'h0000_0001, 4'b0001);
-endtask
-
-// A TLP ahead of everything else the partner has queued
-task automatic send_next(input int port, input gsw_tlp tlp);
-  /*verilator no_inline_task*/
-  tlp.port = port;
-  partners[port].tx_q.push_front(tlp);
-endtask
-
-function automatic gsw_tlp bad_length_write(input int source, input int target);
-  gsw_tlp tlp;
-  tlp = make_write(source, target, 8);
-  tlp.hdr[0][9:0] = 10'd9;
-  return tlp;
-endfunction
-
 function automatic gsw_tlp err_message(input int port, input bit [7:0] code);
   return tlp_message(code, ROUTE_TO_RC, source_rid(port), 8'h00);
 endfunction
-
-task automatic settle_errors(input int unsigned timeout = 40000);
-  /*verilator no_inline_task*/
-  settle(timeout);
-  wait_cycles(300);
-endtask
 
 task automatic wait_until_tx_busy(input int port, input int unsigned timeout);
   repeat (timeout) begin
@@ -181,51 +158,6 @@ task automatic wait_until_tx_busy(input int port, input int unsigned timeout);
     @(posedge clk);
   end
   tb_error($sformatf("port %0d never started a TLP", port));
-endtask
-
-// With every buffer drained, each partner again sees the switch's full VC0 advertisement
-task automatic check_credits_restored();
-  /*verilator no_inline_task*/
-  int full_hdr[3]  = '{64, 32, 64};
-  int full_data[3] = '{512, 32, 224};
-  wait_cycles(2000);
-  for (int port = 0; port < NUM_PORTS; port++) begin
-    for (int cls = 0; cls < 3; cls++) begin
-      int hdr_room;
-      int data_room;
-      hdr_room  = (partners[port].cl_hdr[0][cls] - partners[port].cc_hdr[0][cls]) & 'hFF;
-      data_room = (partners[port].cl_data[0][cls] - partners[port].cc_data[0][cls]) & 'hFFF;
-      if (!partners[port].inf_hdr[0][cls] && hdr_room != full_hdr[cls]) begin
-        tb_error($sformatf("port %0d class %0d: %0d header credits available after draining, expected %0d",
-                           port, cls, hdr_room, full_hdr[cls]));
-      end
-      if (!partners[port].inf_data[0][cls] && data_room != full_data[cls]) begin
-        tb_error($sformatf("port %0d class %0d: %0d data credits available after draining, expected %0d",
-                           port, cls, data_room, full_data[cls]));
-      end
-    end
-  end
-endtask
-
-// Completions with a status seen at every port; partners only ever complete with SC
-function automatic int delivered_with_status(input bit [2:0] status);
-  int count;
-  count = 0;
-  for (int port = 0; port < NUM_PORTS; port++) begin
-    for (int index = 0; index < model_env.egress_log[port].size(); index++) begin
-      if (model_env.egress_log[port][index].is_cpl() &&
-          model_env.egress_log[port][index].cpl_status() == status) begin
-        count++;
-      end
-    end
-  end
-  return count;
-endfunction
-
-task automatic check_err_counter(input logic [15:0] address, input int expected, input string name);
-  logic [31:0] value;
-  axi_read(address, value);
-  if (value != 32'(expected)) tb_error($sformatf("%s %0d, expected %0d", name, value, expected));
 endtask
 
 // ERR messages with a bridge's own requester ID that left port 0 from a point of its log on
@@ -261,23 +193,6 @@ task automatic check_err_messages(input int first, input int bridge, input int c
                        fatal_min, fatal_max));
   end
 endtask
-
-// Completions with a status delivered at one port from a point of its log on
-function automatic int status_since(input int port, input int first, input bit [2:0] status);
-  int count;
-  count = 0;
-  for (int index = first; index < model_env.egress_log[port].size(); index++) begin
-    if (model_env.egress_log[port][index].is_cpl() &&
-        model_env.egress_log[port][index].cpl_status() == status) begin
-      count++;
-    end
-  end
-  return count;
-endfunction
-
-function automatic logic [15:0] port_reg(input int port, input logic [15:0] offset);
-  return AXI_PORT_BASE + 16'(port * 'h100) + offset;
-endfunction
 
 // ============================================================================
 // Every AER class once
@@ -342,66 +257,6 @@ task automatic test_aer_classes();
   // Status clears by writing ones; the sticky masks and pointers stay
   for (int bridge = 0; bridge < NUM_PORTS; bridge++) clear_err_status(bridge);
   check_all_err_regs();
-endtask
-
-// ============================================================================
-// Flow Control Protocol Error in FC_INIT1
-// ============================================================================
-// The partner of port 3 holds back its own InitFC1 set after a link-down. Once
-// the switch is seen sending InitFC1, two posted InitFC1 with different values
-// are sent, and the port is still in FC_INIT1 because NP and Cpl are missing.
-task automatic test_fc_init1_mismatch();
-  bit          ok;
-  logic [31:0] status;
-  int          hdr;
-  int          data;
-  int          timer;
-
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-  set_reporting(3, 4'b0110, 1'b1);
-
-  hdr  = partners[3].adv_hdr[0][int'(CLASS_P)];
-  data = partners[3].adv_data[0][int'(CLASS_P)];
-  partners[3].initfc_delay = 400;
-  phys[3].link_down(100);
-  wait_cycles(110);
-  timer = 0;
-  while (partners[3].got_init[0] == '0 && timer < 20000) begin
-    @(posedge clk);
-    timer++;
-  end
-  if (partners[3].got_init[0] == '0) tb_error("port 3 sent no InitFC1 after its link returned");
-  if (partners[3].phase[0] != FC_INIT1) tb_error("the partner of port 3 left FC_INIT1 early");
-
-  // The error and its message are owed before the DLLPs go out, because the
-  // switch may see both InitFC1 in one beat and report at once
-  model_env.log_link_error(3, 1'b1, gsw_model_pkg::UNC_FC_PROTOCOL);
-  partners[3].send_dllp(dllp_fc(DLLP_INIT1, CLASS_P, 0, hdr, data));
-  partners[3].send_dllp(dllp_fc(DLLP_INIT1, CLASS_P, 0, hdr + 32, data + 256));
-  partners[3].initfc_delay = 0;
-  wait_links_active('1, 40000, ok);
-  if (!ok) return;
-  settle_errors();
-
-  axi_read(cfg_window(3, CFG_AER_UNC_STS), status);
-  if (!status[gsw_model_pkg::UNC_FC_PROTOCOL]) begin
-    tb_error($sformatf("bridge 3: Flow Control Protocol Error not set after a repeated InitFC1 (%08h)",
-                       status));
-  end
-  check_err_regs(3);
-
-  // The first advertisement stays in force. With posted credits held back,
-  // a switch that took the larger values would overrun the partner.
-  partners[3].withhold[0][int'(CLASS_P)] = 1'b1;
-  for (int index = 0; index < hdr + 16; index++) partners[0].send(make_write(0, 3, 1));
-  wait_cycles(3000);
-  partners[3].withhold[0][int'(CLASS_P)] = 1'b0;
-  partners[3].release_held(0, CLASS_P);
-  random_traffic(300, 20);
-  model_close(60000);
-  check_credits_restored();
 endtask
 
 // ============================================================================
@@ -585,307 +440,6 @@ task automatic test_dpc_contain();
 endtask
 
 // ============================================================================
-// Access control
-// ============================================================================
-task automatic test_acs_checks();
-  gsw_tlp tlp;
-
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-
-  // Redirect of a peer-to-peer request and completion to port 0
-  set_acs(2, 5'b00100);
-  set_acs(3, 5'b01000);
-  partners[2].send(make_write(2, 5, 8));
-  partners[2].send(make_read(2, 5, 4));
-  partners[3].send(tlp_completion(source_rid(3), STATUS_SC, source_rid(6), 8'h21, 7'h0, 12'd4,
-                                  '{32'hC0DE_0001}));
-  tlp = tlp_completion(source_rid(3), STATUS_SC, source_rid(6), 8'h22, 7'h0, 12'd4,
-                       '{32'hC0DE_0002});
-  tlp_set_attr(tlp, 1'b1, 1'b0);
-  partners[3].send(tlp);
-
-  // Upstream forwarding of a request to the port's own window
-  set_acs(6, 5'b10000);
-  partners[6].send(make_write(6, 6, 4));
-
-  // Source validation: posted dropped, non-posted aborted, both logged
-  set_acs(4, 5'b00001);
-  tlp = make_write(4, 0, 4);
-  tlp.hdr[1][31:24] = FOREIGN_BUS;
-  partners[4].send(tlp);
-  tlp = make_read(4, 0, 4);
-  tlp.hdr[1][31:24] = FOREIGN_BUS;
-  partners[4].send(tlp);
-  partners[4].send(make_write(4, 0, 4));
-
-  // Translation blocking
-  set_acs(5, 5'b00010);
-  tlp = make_read(5, 0, 4);
-  tlp.hdr[0][11:10] = 2'b01;
-  partners[5].send(tlp);
-  tlp = make_write(5, 1, 4);
-  tlp.hdr[0][11:10] = 2'b10;
-  partners[5].send(tlp);
-  partners[5].send(make_write(5, 1, 4));
-  model_close();
-  for (int bridge = 2; bridge <= 6; bridge++) check_err_regs(bridge);
-
-  // Posted requests that fail a check are counted where posted Unsupported Requests are
-  check_err_counter(AXI_INT_P_DROP, model_env.model.acs_drops[4] + model_env.model.acs_drops[5] +
-                    model_env.model.posted_ur_drops[6], "INT_POSTED_DROP");
-  check_err_counter(AXI_INT_CA_CPL, delivered_with_status(STATUS_CA), "INT_CA_CPL");
-endtask
-
-// ============================================================================
-// Receiver overflow
-// ============================================================================
-// Port 3 fills the buffer towards a port that takes nothing, waits until its credit
-// limit has stood still, and then sends one write beyond it
-task automatic test_rx_overflow();
-  gsw_tlp tlp;
-  int     limit;
-  int     still;
-
-  partners[7].set_credits(0, CLASS_P, 4, 64);
-  partners[7].withhold[0][int'(CLASS_P)] = 1'b1;
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-  set_reporting(3, 4'b0100, 1'b0);
-  for (int round = 0; round < 120; round++) begin
-    for (int port = 0; port < 7; port++) partners[port].send(make_write(port, 7, 64));
-  end
-
-  // The limit of posted headers stands still for 3000 cycles with the partner stalled
-  still = 0;
-  limit = partners[3].cl_hdr[0][int'(CLASS_P)];
-  repeat (100000) begin
-    @(posedge clk);
-    if (partners[3].cl_hdr[0][int'(CLASS_P)] != limit || partners[3].credits_ok(0, int'(CLASS_P), 16)) begin
-      limit = partners[3].cl_hdr[0][int'(CLASS_P)];
-      still = 0;
-    end else if (++still >= 3000) begin
-      break;
-    end
-  end
-  if (still < 3000) tb_error("the posted credit limit of port 3 never stood still");
-
-  tlp = make_write(3, 7, 64);
-  tlp.tx_ignore_credits = 1'b1;
-  model_env.overflow_headers[3] = '{tlp.hdr[0], tlp.hdr[1]};
-  send_next(3, tlp);
-  wait_cycles(2000);
-  check_err_regs(3);
-
-  // Port 7 takes its writes and the rest drains
-  for (int port = 0; port < 7; port++) partners[port].tx_q.delete();
-  partners[7].withhold[0][int'(CLASS_P)] = 1'b0;
-  partners[7].release_held(0, CLASS_P);
-  model_close(200000);
-  check_err_regs(3);
-endtask
-
-// ============================================================================
-// ECRC digest round trip
-// ============================================================================
-function automatic gsw_tlp with_digest(input gsw_tlp tlp, input bit [31:0] digest);
-  tlp.hdr[0][15] = 1'b1;
-  tlp.digest     = digest;
-  return tlp;
-endfunction
-
-task automatic test_ecrc_digest();
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-
-  partners[0].send(with_digest(make_write(0, 3, 16), 32'hEC00_0001));
-  partners[0].send(with_digest(make_write(0, 4, 64, 0, 1'b1), 32'hEC00_0002));
-  partners[0].send(with_digest(make_read(0, 2, 8), 32'hEC00_0003));
-  partners[0].send(with_digest(make_read(0, 5, 8, 0, 1'b1), 32'hEC00_0004));
-  partners[5].send(with_digest(make_write(5, 0, 1), 32'hEC00_0005));
-  partners[5].send(with_digest(make_write(5, 1, 128, 0, 1'b1), 32'hEC00_0006));
-  partners[3].send(with_digest(tlp_completion(source_rid(3), STATUS_SC, HOST_RID, 8'h40, 7'h0,
-                                              12'd8, '{32'h1, 32'h2}), 32'hEC00_0007));
-  partners[0].send(with_digest(tlp_cfg(1'b0, 1'b1, port_bus(2), 5'd0, 3'd0, 'h00, HOST_RID,
-                                       next_tag(0)), 32'hEC00_0008));
-  partners[0].send(with_digest(tlp_cfg(1'b1, 1'b1, port_bus(4), 5'd0, 3'd0, 'h10, HOST_RID,
-                                       next_tag(0), 32'h1234_0000), 32'hEC00_0009));
-  model_close();
-endtask
-
-// ============================================================================
-// Link-down under congestion (R11)
-// ============================================================================
-task automatic test_linkdown_congestion();
-  int held;
-
-  partners[7].set_credits(0, CLASS_P, 8, 128);
-  partners[7].withhold[0][int'(CLASS_P)] = 1'b1;
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-
-  // Writes to port 7 fill the shared pool and then the reserves
-  for (int round = 0; round < 110; round++) begin
-    for (int port = 0; port < 7; port++) begin
-      partners[port].send(make_write(port, 7, 64));
-    end
-  end
-  wait_cycles(20000);
-
-  // Port 2 drops its link with writes still charged to its reserve
-  held = 0;
-  for (int index = 0; index < model_env.sb.pending[7].size(); index++) begin
-    if (model_env.sb.pending[7][index].src == 2) held++;
-  end
-  $display("NOTE  port 2 has %0d writes queued for port 7 at its link-down", held);
-  phys[2].link_down(200);
-  for (int port = 0; port < 7; port++) partners[port].tx_q.delete();
-  wait_cycles(3000);
-  $display("NOTE  port 2 relinked with PH %0d PD %0d advertised", partners[2].init_hdr[0][0],
-           partners[2].init_data[0][0]);
-
-  // New traffic from port 2 flows under its reduced advertisement, also into the
-  // congested port, which must not take more than the buffer backs
-  for (int index = 0; index < 60; index++) partners[2].send(make_write(2, 3, 64));
-  for (int index = 0; index < 80; index++) partners[2].send(make_write(2, 7, 64));
-  wait_cycles(8000);
-
-  // Port 7 takes its writes, and every credit returns
-  partners[7].withhold[0][int'(CLASS_P)] = 1'b0;
-  partners[7].release_held(0, CLASS_P);
-  model_close(200000);
-  check_err_regs(2);
-  check_credits_restored();
-endtask
-
-// ============================================================================
-// Faults during cut-through
-// ============================================================================
-// Egress link-down while a TLP is cut through to it (R13)
-task automatic test_egress_linkdown_cut();
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-  for (int index = 0; index < 12; index++) partners[0].send(make_write(0, 5, 128));
-  repeat (20000) begin
-    if (model_env.tx_in_tlp[5] && partners[0].tx_frame_active) break;
-    @(posedge clk);
-  end
-  phys[5].link_down(100);
-  settle_errors();
-
-  // Traffic flows again and every cell and credit returns
-  random_traffic(300, 20);
-  model_close(60000);
-  check_credits_restored();
-endtask
-
-// LCRC failure of a TLP whose copy is already on the egress link
-task automatic test_lcrc_cut_through();
-  longint unsigned nullified;
-
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-  nullified = partners[4].rx_nullified;
-  for (int attempt = 0; attempt < 4; attempt++) begin
-    phys[1].rx_lcrc_pick.push_back(phys[1].rx_tlps + 2);
-    for (int index = 0; index < 4; index++) partners[1].send(make_write(1, 4, 128));
-    settle_errors();
-  end
-  $display("NOTE  port 4 received %0d nullified copies", partners[4].rx_nullified - nullified);
-  if (partners[4].rx_nullified == nullified) begin
-    tb_error("no cut-through copy was nullified after an ingress LCRC failure");
-  end
-  random_traffic(300, 20);
-  model_close(60000);
-  check_credits_restored();
-endtask
-
-// Ingress link-down in the middle of a TLP that is being cut through
-function automatic bit cut_in_progress(input int source, input int target);
-  gsw_tlp sending;
-  if (!partners[source].tx_frame_active || partners[source].replay_buf.size() == 0 ||
-      !model_env.tx_parser[target].busy || model_env.tx_parser[target].words.size() < 3) begin
-    return 1'b0;
-  end
-  sending = partners[source].replay_buf[partners[source].replay_buf.size() - 1].tlp;
-  return model_env.tx_parser[target].words[2][31:8] == {sending.requester_id(), sending.tag()};
-endfunction
-
-task automatic test_ingress_linkdown_cut();
-  longint unsigned nullified;
-  bit              cut;
-
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-  nullified = partners[6].rx_nullified;
-
-  // At line rate the zero-load latency outlasts a 512-byte write, so the
-  // ingress is paced at one TLP beat in four to let the egress copy start first.
-  partners[2].tlp_beat_gap = 3;
-  for (int index = 0; index < 4; index++) partners[2].send(make_write(2, 6, 128));
-  repeat (20000) begin
-    cut = cut_in_progress(2, 6);
-    if (cut) break;
-    @(posedge clk);
-  end
-  if (!cut) tb_error("no TLP from port 2 was seen on port 6 before its last beat was sent");
-  $display("NOTE  port 6 started the TLP with %0d of its %0d DWs received on port 2",
-           partners[2].tx_pos, partners[2].tx_frame.size());
-
-  // Cut the ingress link in the middle of the TLP
-  phys[2].link_down(100);
-  partners[2].tx_q.delete();
-  partners[2].tlp_beat_gap = 0;
-  settle_errors();
-  if (partners[6].rx_nullified - nullified != 1) begin
-    tb_error($sformatf("port 6 received %0d nullified copies after an ingress link-down, not 1",
-                       partners[6].rx_nullified - nullified));
-  end
-  check_err_regs(2);
-
-  // Link returns and later traffic is delivered in order
-  random_traffic(300, 20);
-  model_close(60000);
-  check_credits_restored();
-endtask
-
-// ============================================================================
-// Upstream link-down with TLPs in flight (R14)
-// ============================================================================
-task automatic test_upstream_linkdown_flight();
-  bit ok;
-
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-  fork
-    random_traffic(400, 50);
-    begin
-      wait_cycles(1500);
-      phys[0].link_down(400);
-    end
-  join
-  for (int port = 0; port < NUM_PORTS; port++) partners[port].tx_q.delete();
-  wait_links_active('1, 40000, ok);
-  if (!ok) return;
-
-  // Completions the host took before the link-down must not answer the new configuration reads
-  partners[0].rx_q.delete();
-  enumerate_full();
-  auto_complete_all(1'b1);
-  random_traffic(300, 30);
-  model_close(60000);
-  check_credits_restored();
-endtask
-
-// ============================================================================
 // Random mix with errors and containment
 // ============================================================================
 task automatic test_random_mix_err();
@@ -932,178 +486,6 @@ task automatic test_random_mix_err();
   check_err_regs(3);
   check_err_regs(5);
   check_err_regs(6);
-endtask
-
-// ============================================================================
-// Queued TLPs at a link that falls and returns at once
-// ============================================================================
-// A counter moved by the events the model counted, plus at most the TLPs whose
-// outcome is open because they were on the link when it fell
-task automatic check_counter_rise(input logic [15:0] address, input logic [31:0] start_value,
-                                  input int events, input int open, input string name);
-  logic [31:0] value;
-  int          moved;
-  axi_read(address, value);
-  moved = int'(value - start_value);
-  $display("NOTE  %s rose by %0d, expected %0d to %0d", name, moved, events, events + open);
-  if (moved < events || moved > events + open) begin
-    tb_error($sformatf("%s rose by %0d, expected %0d to %0d", name, moved, events,
-                       events + open));
-  end
-endtask
-
-// Writes and reads from two sources, every source keeping them in order
-task automatic queue_pairs(input int target, input int source_a, input int source_b,
-                           input int count, input int write_dw, input int read_dw);
-  for (int index = 0; index < count; index++) begin
-    partners[source_a].send(make_write(source_a, target, write_dw));
-    partners[source_a].send(make_read(source_a, target, read_dw));
-    partners[source_b].send(make_write(source_b, target, write_dw));
-    partners[source_b].send(make_read(source_b, target, read_dw));
-  end
-endtask
-
-task automatic wait_queued(input int port, input int minimum);
-  bit ok;
-  wait_partners_idle('1, 40000, ok);
-  wait_cycles(2000);
-  $display("NOTE  port %0d: %0d TLPs owed when its link falls", port,
-           model_env.sb.outstanding(port));
-  if (model_env.sb.outstanding(port) < minimum) begin
-    tb_error($sformatf("port %0d: only %0d TLPs queued, at least %0d expected", port,
-                       model_env.sb.outstanding(port), minimum));
-  end
-endtask
-
-// LinkUp low for two cycles and high again at once, so the link returns while the
-// flush is still going on in a slow design
-task automatic quick_relink(input int port);
-  int unsigned delay;
-  delay                = phys[port].up_delay;
-  phys[port].up_delay  = 1;
-  phys[port].link_down(2);
-  wait_cycles(8);
-  phys[port].up_delay  = delay;
-endtask
-
-// A downstream port whose partner holds back posted credits, with writes and reads
-// queued for it from port 0 and a peer
-task automatic relink_downstream(input int port, input int peer);
-  logic [31:0] posted_before;
-  logic [31:0] ur_before;
-  int          mark_host;
-  int          mark_peer;
-  int          drops_before;
-  int          cut_before;
-  int          drops;
-  int          cut;
-  int          urs;
-  bit          ok;
-
-  partners[port].withhold[0][int'(CLASS_P)] = 1'b1;
-  queue_pairs(port, 0, peer, 20, 16, 8);
-  wait_queued(port, 40);
-
-  axi_read(port_reg(port, PORT_POSTED_DROP), posted_before);
-  axi_read(AXI_INT_UR_CPL, ur_before);
-  mark_host    = model_env.egress_log[0].size();
-  mark_peer    = model_env.egress_log[peer].size();
-  drops_before = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED);
-  cut_before   = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
-
-  // The returning link gets its credits back as usual
-  tb_note($sformatf("port %0d: link down and up with %0d TLPs owed", port,
-                    model_env.sb.outstanding(port)));
-  partners[port].withhold[0][int'(CLASS_P)] = 1'b0;
-  quick_relink(port);
-  wait_links_active(8'(1 << port), 20000, ok);
-  if (!ok) return;
-  tb_note($sformatf("port %0d: link active again", port));
-
-  // New traffic reaches the port after the relink
-  queue_pairs(port, 0, peer, 8, 16, 8);
-  model_close(60000);
-
-  // Every queued write is counted at the port, every queued read answered with UR
-  drops = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED) - drops_before;
-  cut   = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED, 1'b1) - cut_before;
-  urs   = status_since(0, mark_host, STATUS_UR) + status_since(peer, mark_peer, STATUS_UR);
-  if (drops == 0) tb_error($sformatf("port %0d: no queued write was dropped", port));
-  if (urs == 0) tb_error($sformatf("port %0d: no queued read was answered with UR", port));
-  check_counter_rise(port_reg(port, PORT_POSTED_DROP), posted_before, drops, cut,
-                     $sformatf("POSTED_DROP of port %0d", port));
-  check_counter_rise(AXI_INT_UR_CPL, ur_before, urs, 0, "INT_UR_CPL");
-endtask
-
-// Port 0 with completions and writes queued for it; its link-down also takes the
-// downstream links down and resets the bridges
-task automatic relink_upstream(input int peer_a, input int peer_b);
-  logic [31:0] posted_before;
-  logic [31:0] cpl_before;
-  int          posted_drops[2];
-  int          posted_cut[2];
-  int          cpl_drops[2];
-  int          cpl_cut[2];
-  bit          ok;
-
-  partners[0].withhold[0][int'(CLASS_P)]   = 1'b1;
-  partners[0].withhold[0][int'(CLASS_CPL)] = 1'b1;
-  for (int index = 0; index < 16; index++) begin
-    partners[0].send(make_read(0, (index % 2 == 0) ? peer_a : peer_b, 8));
-  end
-  queue_pairs(0, peer_a, peer_b, 12, 16, 4);
-  wait_queued(0, 30);
-
-  axi_read(port_reg(0, PORT_POSTED_DROP), posted_before);
-  axi_read(port_reg(0, PORT_CPL_DROP), cpl_before);
-  posted_drops[0] = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED);
-  posted_cut[0]   = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
-  cpl_drops[0]    = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL);
-  cpl_cut[0]      = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL, 1'b1);
-
-  tb_note($sformatf("port 0: link down and up with %0d TLPs owed", model_env.sb.outstanding(0)));
-  partners[0].withhold[0][int'(CLASS_P)]   = 1'b0;
-  partners[0].withhold[0][int'(CLASS_CPL)] = 1'b0;
-  for (int port = 0; port < NUM_PORTS; port++) partners[port].tx_q.delete();
-  quick_relink(0);
-  wait_links_active('1, 40000, ok);
-  if (!ok) return;
-  tb_note("port 0: every link active again");
-
-  // Completions taken by the host before the link-down must not answer the new reads
-  partners[0].rx_q.delete();
-  enumerate_full();
-  auto_complete_all(1'b1);
-  queue_pairs(0, peer_a, peer_b, 8, 16, 4);
-  for (int index = 0; index < 8; index++) begin
-    partners[0].send(make_write(0, (index % 2 == 0) ? peer_a : peer_b, 16));
-    partners[0].send(make_read(0, (index % 2 == 0) ? peer_a : peer_b, 8));
-  end
-  model_close(60000);
-
-  posted_drops[1] = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED);
-  posted_cut[1]   = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
-  cpl_drops[1]    = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL);
-  cpl_cut[1]      = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL, 1'b1);
-  if (cpl_drops[1] == cpl_drops[0]) tb_error("port 0: no queued completion was dropped");
-  check_counter_rise(port_reg(0, PORT_POSTED_DROP), posted_before,
-                     posted_drops[1] - posted_drops[0], posted_cut[1] - posted_cut[0],
-                     "POSTED_DROP of port 0");
-  check_counter_rise(port_reg(0, PORT_CPL_DROP), cpl_before, cpl_drops[1] - cpl_drops[0],
-                     cpl_cut[1] - cpl_cut[0], "CPL_DROP of port 0");
-endtask
-
-task automatic test_relink_queued();
-  partners[3].set_credits(0, CLASS_P, 8, 64);
-  partners[0].set_credits(0, CLASS_P, 8, 64);
-  partners[0].set_credits(0, CLASS_CPL, 8, 64);
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-
-  relink_downstream(3, 6);
-  relink_upstream(2, 5);
-  check_credits_restored();
 endtask
 
 // ============================================================================
@@ -1257,18 +639,402 @@ task automatic test_dpc_own_error_msg();
 endtask
 
 // ============================================================================
-// Dispatch of the tests above
+// AER status through the AXI window
+// ============================================================================
+// A write to Interrupt Pin, which is read-only, must not clear Poisoned TLP status
+task automatic test_aer_axi_writes();
+  gsw_tlp    tlp;
+  bit [31:0] value;
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  tlp = make_write(2, 0, 8);
+  tlp_set_poisoned(tlp);
+  partners[2].send(tlp);
+  settle_errors();
+
+  err_cfg_write(2, 'h3C, 32'h0000_FF00, 4'b0010);
+  host_cfg_read(2, CFG_AER_UNC_STS, value);
+  host_cfg_read(2, CFG_AER_COR_STS, value);
+  check_err_regs(2);
+  model_close(100000);
+endtask
+
+// ============================================================================
+// Settings
+// ============================================================================
+localparam int UPSTREAM_MSG_QUEUE = 4;
+localparam int ERR_FWD_QUEUE      = 8;
+
+// ============================================================================
+// ERR forwarding queue full
+// ============================================================================
+// ERR_COR messages from port 3, each with its own requester ID, arrive while
+// port 0 has no posted credits. The forwarding queue and the message queue
+// fill, and every later message is dropped and counted. Once credits return,
+// the kept messages leave in arrival order and the dropped ones never do.
+task automatic test_err_fwd_full();
+  localparam int BURST = 24;
+  gsw_model_pkg::gsw_ref_tlp found[$];
+  bit [15:0] requester[BURST];
+  bit [31:0] drops_before;
+  bit [31:0] drops;
+  int        mark;
+  int        kept;
+
+  upstream_posted_limit();
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  set_bridge_serr(3, 1'b1);
+  upstream_posted_exhaust();
+  axi_read(AXI_INT_FWD_DROP, drops_before);
+  mark = model_env.egress_log[0].size();
+
+  for (int index = 0; index < BURST; index++) begin
+    requester[index] = {port_bus(3), 8'(index)};
+    partners[3].send(tlp_message(gsw_model_pkg::MSG_ERR_COR, ROUTE_TO_RC, requester[index]));
+  end
+  settle(4000);
+  wait_cycles(500);
+  upstream_messages(mark, gsw_model_pkg::MSG_ERR_COR, gsw_model_pkg::MSG_ERR_COR, found);
+  if (found.size() != 0) begin
+    tb_error($sformatf("%0d ERR_COR left port 0 without posted credits", found.size()));
+  end
+  axi_read(AXI_INT_FWD_DROP, drops);
+  drops -= drops_before;
+
+  // The model keeps no queue depth, so the burst's messages are made optional
+  // there and judged here against the counter
+  for (int index = 0; index < model_env.sb.pending[0].size(); index++) begin
+    gsw_model_pkg::gsw_ref_tlp owed;
+    owed = model_env.sb.pending[0][index];
+    if (owed.src == gsw_model_pkg::SRC_INTERNAL && owed.is_msg() &&
+        owed.msg_code() == gsw_model_pkg::MSG_ERR_COR &&
+        owed.requester_id()[15:8] == port_bus(3)) begin
+      owed.optional = 1'b1;
+    end
+  end
+
+  upstream_posted_release();
+  settle(20000);
+  wait_cycles(500);
+  upstream_messages(mark, gsw_model_pkg::MSG_ERR_COR, gsw_model_pkg::MSG_ERR_COR, found);
+  kept = found.size();
+  $display("NOTE  %0d of %0d forwarded ERR_COR kept, %0d dropped", kept, BURST, drops);
+  if (kept + int'(drops) != BURST) begin
+    tb_error($sformatf("%0d forwarded and %0d counted as dropped of %0d sent", kept, drops,
+                       BURST));
+  end
+  if (drops == 0 || kept < ERR_FWD_QUEUE + UPSTREAM_MSG_QUEUE) begin
+    tb_error($sformatf("%0d kept and %0d dropped, expected at least %0d kept and a drop", kept,
+                       drops, ERR_FWD_QUEUE + UPSTREAM_MSG_QUEUE));
+  end
+  foreach (found[index]) begin
+    if (found[index].requester_id() != requester[index]) begin
+      tb_error($sformatf("forwarded ERR_COR %0d has requester %04h, expected %04h", index,
+                         found[index].requester_id(), requester[index]));
+    end
+  end
+  model_close();
+endtask
+
+// ============================================================================
+// DPC release while the flush is in progress
+// ============================================================================
+// Port 3 is contained by a malformed TLP. Long writes from four ports keep
+// reaching it while software releases it. Trigger Status reads 0 at once, and
+// containment ends while the writes still arrive, within the wait bound for
+// the old writes held at the release. The port then relinks and carries
+// traffic.
+localparam int DPC_FLOOD_DWS = 128;
+
+// Cycles from the end of the wait to link_disable_o falling
+localparam int DPC_OUTPUT_LAG = 4;
+
+bit     flooding;
+longint dpc_released_at;
+
+task automatic dpc_watch_release(input int port);
+  dpc_released_at = -1;
+  while (link_disable[port] === 1'b1) @(posedge clk);
+  dpc_released_at = model_env.cycle;
+endtask
+
+task automatic test_dpc_release_wait();
+  localparam int PORT = 3;
+  int          sources[4] = '{0, 1, 2, 4};
+  logic [31:0] status;
+  logic [31:0] dropped;
+  bit          ok;
+  longint      taken;
+  longint      answered;
+  longint      last_end;
+  longint      start;
+  int          held;
+  int          lost;
+  int          bound;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  set_dpc(PORT, 2'b01, 1'b0);
+  send_next(PORT, bad_length_write(PORT, 0));
+  settle_errors();
+  if (!model_env.model.contained[PORT]) tb_error("the model saw no trigger");
+  axi_read(port_reg(PORT, 16'h0000), status);
+  if (!status[9]) tb_error($sformatf("PORT_STATUS %08h does not show containment", status));
+
+  // Writes keep arriving for the contained port. The flag is a module
+  // variable because a forked process may hold its own copy of a local.
+  flooding = 1'b1;
+  fork
+    while (flooding) begin
+      foreach (sources[index]) begin
+        if (partners[sources[index]].tx_q.size() < 3) begin
+          partners[sources[index]].send(make_write(sources[index], PORT, DPC_FLOOD_DWS));
+        end
+      end
+      @(posedge clk);
+    end
+  join_none
+  wait_cycles(600);
+
+  // Release while the writes go on
+  fork
+    dpc_watch_release(PORT);
+  join_none
+  release_dpc_counted(PORT, dropped, taken, answered);
+  check_cfg_window(PORT, CFG_DPC_STS);
+  while (model_env.cycle < answered + ingress_allowance(DPC_FLOOD_DWS)) @(posedge clk);
+  held = held_at_mark(PORT, answered, dropped, 0, last_end);
+  while (dpc_released_at < 0 && model_env.cycle - taken < 40000) @(posedge clk);
+  if (dpc_released_at < 0) begin
+    tb_error($sformatf("port %0d still contained %0d cycles after the release", PORT,
+                       model_env.cycle - taken));
+  end
+  axi_read(port_reg(PORT, 16'h0000), status);
+  if (status[9]) tb_error($sformatf("PORT_STATUS %08h still contained after the release", status));
+
+  // The link returns while the writes still arrive
+  wait_links_active(8'(1 << PORT), 20000, ok);
+  wait_cycles(400);
+  flooding = 1'b0;
+  settle_errors();
+  wait_links_active(8'(1 << PORT), 20000, ok);
+
+  // The wait is held to the bound once the writes lost in the transmit path
+  // at the containment are known. A write from each source passes what the
+  // port dropped.
+  foreach (sources[index]) begin
+    partners[sources[index]].send(make_write(sources[index], PORT, 1));
+  end
+  settle_errors();
+  axi_read(port_reg(PORT, PORT_POSTED_DROP), status);
+  lost  = path_losses(PORT, status);
+  held -= lost;
+  start = (last_end > taken) ? last_end : taken;
+  bound = port_wait_bound(held, $size(sources), DPC_FLOOD_DWS) + DPC_OUTPUT_LAG;
+  if (dpc_released_at >= 0) begin
+    $display("NOTE  containment of port %0d ended %0d cycles after the release was taken, %0d after the last old write ended, bound %0d for %0d old writes (%0d lost in the transmit path)",
+             PORT, dpc_released_at - taken, dpc_released_at - start, bound, held, lost);
+    if (dpc_released_at - start > bound) begin
+      tb_error($sformatf("port %0d released %0d cycles after the last old write ended, bound %0d",
+                         PORT, dpc_released_at - start, bound));
+    end
+  end
+  for (int index = 0; index < 6; index++) begin
+    partners[0].send(make_write(0, PORT, 16));
+    partners[0].send(make_read(0, PORT, 8));
+  end
+  settle_errors();
+  check_err_regs(PORT);
+  model_close();
+endtask
+
+// ============================================================================
+// Settings
+// ============================================================================
+// Cycles from the end of a port's wait to link_disable_o falling or to the
+// link control leaving DL_Inactive
+localparam int WEAK_OUTPUT_LAG    = 4;
+
+longint weak_back_at;
+
+// ============================================================================
+// Release and return of a port under a continuous stream
+// ============================================================================
+// One-DW writes stream from port 3 to port 5 and from port 0 to port 4. Each
+// target is contained and released, and later loses LinkUp and gets it back,
+// while its stream goes on. The wait from the release request to
+// link_disable_o falling, and from the fall of LinkUp to the port leaving
+// DL_Inactive, is held to the bound computed for the old TLPs still held at
+// the mark. Only the target's own stream reaches it, so one ingress port
+// feeds it.
+task automatic weak_port_stream(input int source, input int target);
+  while (weak_streaming) begin
+    if (partners[source].tx_q.size() < 2) partners[source].send(make_write(source, target, 1));
+    @(posedge clk);
+  end
+endtask
+
+function automatic bit weak_port_back(input int target, input bit on_release);
+  return on_release ? link_disable[target] !== 1'b1 : model_env.switch_dl[target] != DL_INACTIVE;
+endfunction
+
+// Cycle at which the port was back, found by a process that runs beside the
+// test from before the mark
+task automatic weak_watch(input int target, input bit on_release);
+  weak_back_at = -1;
+  while (weak_port_back(target, on_release)) @(posedge clk);
+  while (!weak_port_back(target, on_release)) @(posedge clk);
+  weak_back_at = model_env.cycle;
+endtask
+
+// The wait runs while the stream goes on. A port still held when the limit
+// runs out is an error, and the stream is stopped to see what follows.
+task automatic weak_wait_back(input string what, input int target, input longint start);
+  while (weak_back_at < 0 && model_env.cycle - start < WEAK_STREAM_LIMIT) @(posedge clk);
+  if (weak_back_at >= 0) return;
+  tb_error($sformatf("port %0d: not %s within %0d cycles of the stream", target, what,
+                     WEAK_STREAM_LIMIT));
+  weak_streaming = 1'b0;
+  start          = model_env.cycle;
+  while (weak_back_at < 0 && model_env.cycle - start < WEAK_STREAM_LIMIT) @(posedge clk);
+  $display("NOTE  port %0d: %s %0d cycles after the stream stopped%s", target, what,
+           model_env.cycle - start, weak_back_at >= 0 ? "" : " (not yet)");
+endtask
+
+// The bound runs from the later of the mark and the end of ingress of the last
+// old write, or from the mark to LinkUp rising where that is later
+task automatic weak_check_wait(input string what, input int target, input longint mark,
+                               input longint last_end, input longint rise,
+                               input longint back_at, input int held, input int lost);
+  longint start;
+  longint bound;
+  if (back_at < 0) return;
+  start = (last_end > mark) ? last_end : mark;
+  bound = port_wait_bound(held, 1, 1);
+  if (rise - start > bound) bound = rise - start;
+  bound += WEAK_OUTPUT_LAG;
+  $display("NOTE  port %0d: %s %0d cycles after the mark, %0d after the last old write ended, bound %0d for %0d old writes (%0d lost in the transmit path)",
+           target, what, back_at - mark, back_at - start, bound, held, lost);
+  if (back_at - start > bound) begin
+    tb_error($sformatf("port %0d: %s %0d cycles after the last old write ended, bound %0d",
+                       target, what, back_at - start, bound));
+  end
+endtask
+
+task automatic weak_stream_round(input int source, input int target);
+  logic [31:0] status;
+  logic [31:0] dropped;
+  longint      taken;
+  longint      answered;
+  longint      release_end;
+  longint      released_at;
+  longint      fall;
+  longint      fall_end;
+  longint      rise;
+  int          release_held;
+  int          release_lost;
+  int          fall_held;
+  int          fall_lost;
+  bit          ok;
+
+  weak_streaming = 1'b1;
+  fork
+    weak_port_stream(source, target);
+  join_none
+  wait_cycles(300);
+
+  // Containment and its release
+  send_next(target, bad_length_write(target, 0));
+  wait_cycles(600);
+  if (!model_env.model.contained[target]) tb_error($sformatf("port %0d not contained", target));
+  fork
+    weak_watch(target, 1'b1);
+  join_none
+  release_dpc_counted(target, dropped, taken, answered);
+  while (model_env.cycle < answered + ingress_allowance(1)) @(posedge clk);
+  release_held = held_at_mark(target, answered, dropped, 0, release_end);
+  weak_wait_back("released", target, taken);
+  released_at = weak_back_at;
+  wait_links_active(8'(1 << target), 20000, ok);
+  wait_cycles(300);
+
+  // LinkUp falls and rises. Containment is turned off first, because a
+  // surprise link-down would trigger it again. The port has been in
+  // DL_Active since the release, so the drop count read here is the one at
+  // the fall, and the writes of the stream that it leaves uncounted and that
+  // later writes have passed were lost at the containment.
+  set_dpc(target, 2'b00, 1'b0);
+  if (!weak_streaming) begin
+    weak_streaming = 1'b1;
+    fork
+      weak_port_stream(source, target);
+    join_none
+  end
+  axi_read(port_reg(target, PORT_POSTED_DROP), dropped);
+  release_lost  = path_losses(target, dropped);
+  release_held -= release_lost;
+  weak_check_wait("released", target, taken, release_end, taken, released_at, release_held,
+                  release_lost);
+  fork
+    weak_watch(target, 1'b0);
+  join_none
+  phys[target].link_down(100);
+  while (link_up[target] !== 1'b0) @(posedge clk);
+  fall = model_env.cycle;
+  while (model_env.cycle < fall + ingress_allowance(1)) @(posedge clk);
+  fall_held = held_at_mark(target, fall, dropped, release_lost, fall_end);
+  while (link_up[target] !== 1'b1 && model_env.cycle - fall < WEAK_STREAM_LIMIT) @(posedge clk);
+  rise = model_env.cycle;
+  weak_wait_back("out of DL_Inactive after LinkUp fell", target, fall);
+
+  weak_streaming = 1'b0;
+  wait_links_active(8'(1 << target), 20000, ok);
+  partners[source].send(make_write(source, target, 1));
+  settle_errors();
+  axi_read(port_reg(target, PORT_POSTED_DROP), status);
+  fall_lost  = path_losses(target, status) - release_lost;
+  fall_held -= fall_lost;
+  weak_check_wait("out of DL_Inactive after LinkUp fell", target, fall, fall_end, rise,
+                  weak_back_at, fall_held, fall_lost);
+  axi_read(port_reg(target, 16'h0000), status);
+  if (status[9]) tb_error($sformatf("port %0d still contained (%08h)", target, status));
+endtask
+
+task automatic test_empty_port_stream();
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  set_dpc(5, 2'b01, 1'b0);
+  weak_stream_round(3, 5);
+  set_dpc(4, 2'b01, 1'b0);
+  weak_stream_round(0, 4);
+  check_err_regs(4);
+  check_err_regs(5);
+  model_close(60000);
+endtask
+
+// ============================================================================
+// Dispatch
 // ============================================================================
 task automatic gsw_run_err_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-`ifdef VERILATOR
-    "relink_queued":     fork test_relink_queued(); join
-    "dpc_own_error_msg": fork test_dpc_own_error_msg(); join
-`else
-    "relink_queued":     test_relink_queued();
-    "dpc_own_error_msg": test_dpc_own_error_msg();
-`endif
-    default:             found = 1'b0;
+    "malformed":        `GSW_TEST(test_malformed())
+    "aer_classes":      `GSW_TEST(test_aer_classes())
+    "aer_back_to_back": `GSW_TEST(test_aer_back_to_back())
+    "err_messages":     `GSW_TEST(test_err_messages())
+    "dpc_contain":      `GSW_TEST(test_dpc_contain())
+    "random_mix_err":   `GSW_TEST(test_random_mix_err())
+    "aer_axi_writes":   `GSW_TEST(test_aer_axi_writes())
+    "dpc_own_error_msg":`GSW_TEST(test_dpc_own_error_msg())
+    "err_fwd_full":     `GSW_TEST(test_err_fwd_full())
+    "dpc_release_wait": `GSW_TEST(test_dpc_release_wait())
+    "empty_port_stream":`GSW_TEST(test_empty_port_stream())
+    default:            found = 1'b0;
   endcase
 endtask

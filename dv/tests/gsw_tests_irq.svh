@@ -1,5 +1,5 @@
 // ============================================================================
-// gsw_tests_irq.svh : hot-plug, interrupt and message tests
+// gsw_tests_irq.svh : top-level tests of interrupts, hot-plug and messages
 // ============================================================================
 
 /* verilator lint_off IMPURE */
@@ -7,7 +7,6 @@
 // ============================================================================
 // Registers and codes
 // ============================================================================
-localparam int        CFG_SLOT_CTL    = 'h58;
 localparam int        CFG_MSI_CTL     = 'h80;
 localparam int        CFG_MSI_ADDR    = 'h84;
 localparam int        CFG_MSI_ADDR_HI = 'h88;
@@ -15,7 +14,6 @@ localparam int        CFG_MSI_DATA    = 'h8C;
 localparam int        CFG_MSI_MASK    = 'h90;
 localparam int        CFG_MSI_PENDING = 'h94;
 localparam int        CFG_DPC_CONTROL = 'h1A4;
-localparam int        CFG_DPC_STATUS  = 'h1A8;
 
 localparam bit [15:0] SLOT_EN_BUTTON   = 16'h0001;
 localparam bit [15:0] SLOT_EN_FAULT    = 16'h0002;
@@ -35,94 +33,13 @@ localparam bit [15:0] STS_COMMAND  = 16'h0010;
 localparam bit [15:0] STS_DLL      = 16'h0100;
 localparam bit [15:0] STS_ALL      = 16'h011B;
 
-localparam bit [31:0] CMD_DEFAULT     = 32'h0000_0006;
-localparam bit [31:0] CMD_NO_MASTER   = 32'h0000_0002;
 localparam bit [31:0] CMD_INTX_OFF    = 32'h0000_0406;
 
-localparam bit [7:0]  CODE_ASSERT_INTA   = 8'h20;
-localparam bit [7:0]  CODE_DEASSERT_INTA = 8'h24;
-localparam bit [7:0]  CODE_PME_TURN_OFF  = 8'h19;
-localparam bit [7:0]  CODE_PME_TO_ACK    = 8'h1B;
-localparam bit [7:0]  CODE_VENDOR_1      = 8'h7F;
-
-localparam logic [15:0] AXI_INT_MSG_BCAST  = 16'h0030;
 localparam logic [15:0] AXI_INT_MSG_INTX   = 16'h0034;
 localparam logic [15:0] AXI_INT_MSG_OTHER  = 16'h003C;
-localparam logic [15:0] AXI_INT_MSG_DROP   = 16'h0044;
-localparam logic [15:0] AXI_INT_BCAST_DROP = 16'h0048;
 
 localparam bit [63:0] MSI_BASE      = 64'h0000_0000_FEE0_0000;
 localparam bit [63:0] MSI_BASE_HIGH = 64'h0000_0040_0000_0000;
-
-// Cycles for a slot input or a message to take effect and its result to leave on port 0
-localparam int unsigned EVENT_GAP = 400;
-
-// ============================================================================
-// PME_Turn_Off responder
-// ============================================================================
-// Each partner answers every PME_Turn_Off it receives with PME_TO_Ack after
-// its own delay, unless told not to answer.
-class gsw_pme_responder extends gsw_tlp_observer;
-  int     turn_offs[NUM_PORTS];
-  int     answers;
-  bit     answer[NUM_PORTS];
-  int     delay[NUM_PORTS];
-  longint due[NUM_PORTS][$];
-
-  function new();
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      answer[port] = 1'b1;
-      delay[port]  = 40;
-    end
-  endfunction
-
-  virtual function void tlp_received(int port, gsw_tlp tlp);
-    if (port == 0 || !tlp.is_msg() || tlp.msg_code() != CODE_PME_TURN_OFF) return;
-    turn_offs[port]++;
-    if (answer[port]) due[port].push_back(longint'(cycle) + longint'(delay[port]));
-  endfunction
-
-  virtual function void link_changed(int port, bit up);
-    if (!up) due[port].delete();
-  endfunction
-endclass
-
-gsw_pme_responder pme_responder;
-
-always @(posedge clk) begin
-  if (pme_responder != null) begin
-    for (int port = 1; port < NUM_PORTS; port++) begin
-      if (pme_responder.due[port].size() != 0 &&
-          pme_responder.due[port][0] <= longint'(cycle)) begin
-        void'(pme_responder.due[port].pop_front());
-        if (partners[port].active()) begin
-          partners[port].send(tlp_message(CODE_PME_TO_ACK, ROUTE_GATHER, source_rid(port)));
-          pme_responder.answers++;
-        end
-      end
-    end
-  end
-end
-
-task automatic pme_responder_start();
-  if (pme_responder == null) begin
-    pme_responder = new();
-    add_observer(pme_responder);
-  end
-endtask
-
-// ============================================================================
-// Slot inputs seen by the model
-// ============================================================================
-always @(negedge clk) begin
-  if (model_env != null && rst_n === 1'b1) begin
-    for (int slot = 0; slot < NUM_DS_PORTS; slot++) begin
-      model_env.irq.sample(slot + 1, slot_presence[slot], slot_attn_button[slot],
-                           slot_power_fault[slot], slot_power_good[slot]);
-    end
-    model_env.irq.poll();
-  end
-end
 
 // ============================================================================
 // Slot drivers
@@ -164,13 +81,6 @@ endtask
 // ============================================================================
 // Register access
 // ============================================================================
-// Slot Control alone (bytes 0 and 1), which is a command
-task automatic slot_command(input int port, input bit [15:0] control);
-  /*verilator no_inline_task*/
-  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'(port - 1), 3'd0, CFG_SLOT_CTL, {16'h0, control},
-               4'b0011);
-endtask
-
 // Slot Status alone (bytes 2 and 3), which is not a command
 task automatic slot_clear(input int port, input bit [15:0] status = STS_ALL);
   /*verilator no_inline_task*/
@@ -211,89 +121,12 @@ task automatic msi_mask(input int port, input bit masked);
   host_cfg_write(port, CFG_MSI_MASK, {31'h0, masked});
 endtask
 
-// Slot outputs and link holds against the model
-task automatic check_slot_pins(input string step);
-  for (int port = 1; port < NUM_PORTS; port++) begin
-    if (slot_power_en[port - 1] !== model_env.irq.power_enable(port)) begin
-      tb_error($sformatf("%s: slot_power_en_o of port %0d is %b, expected %b", step, port,
-                         slot_power_en[port - 1], model_env.irq.power_enable(port)));
-    end
-    if (slot_attn_ind[port - 1] !== model_env.irq.attention_indicator(port) ||
-        slot_power_ind[port - 1] !== model_env.irq.power_indicator(port)) begin
-      tb_error($sformatf("%s: indicators of port %0d are %b/%b, expected %b/%b", step, port,
-                         slot_attn_ind[port - 1], slot_power_ind[port - 1],
-                         model_env.irq.attention_indicator(port),
-                         model_env.irq.power_indicator(port)));
-    end
-    if (model_env.irq.link_held(port) && link_disable[port] !== 1'b1) begin
-      tb_error($sformatf("%s: link of port %0d not held while its slot is not On", step,
-                         port));
-    end
-    if (!model_env.irq.link_held(port) && !link_held_elsewhere(port) &&
-        link_disable[port] !== 1'b0) begin
-      tb_error($sformatf("%s: link of port %0d held, with its slot %s", step, port,
-                         slot_presence[port - 1] ? "On" : "empty"));
-    end
-  end
-endtask
-
-// Causes of a link hold other than the slot
-function automatic bit link_held_elsewhere(input int port);
-  return !model_env.model.port_active[0] || model_env.model.contained[port] ||
-         model_env.model.bridges[0].secondary_reset() ||
-         model_env.model.bridges[port].secondary_reset();
-endfunction
-
-task automatic irq_bring_up();
-  bring_up();
-  model_env.irq.verbose = $test$plusargs("IRQ_VERBOSE");
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-endtask
-
-// Wait until the owed upstream TLPs have left
-// Completions of the host's own reads are dropped from its queue, so that a
-// later configuration request cannot take one with the same tag.
-task automatic irq_settle(input int unsigned cycles = EVENT_GAP);
-  /*verilator no_inline_task*/
-  wait_cycles(cycles);
-  settle(20000);
-  partners[0].rx_q.delete();
-endtask
-
 // Hot-plug events of one port raise the bridge's interrupt
 task automatic hotplug_enable(input int port, input bit [15:0] enables = SLOT_EN_EVENTS);
   /*verilator no_inline_task*/
   slot_command(port, enables | SLOT_IND_OFF);
   irq_settle();
   slot_clear(port);
-endtask
-
-function automatic int upstream_count(input bit [7:0] code);
-  int count;
-  count = 0;
-  foreach (model_env.egress_log[0][index]) begin
-    if (model_env.egress_log[0][index].is_msg() &&
-        model_env.egress_log[0][index].msg_code() == code) begin
-      count++;
-    end
-  end
-  return count;
-endfunction
-
-task automatic send_intx(input int port, input int pin, input bit level, input int tc = 0);
-  /*verilator no_inline_task*/
-  partners[port].send(tlp_message((level ? CODE_ASSERT_INTA : CODE_DEASSERT_INTA) + 8'(pin),
-                                  ROUTE_LOCAL, source_rid(port), 8'h00, 32'h0, 32'h0, , tc));
-endtask
-
-task automatic check_counter(input logic [15:0] addr, input bit [31:0] start_value,
-                             input int expected, input string name);
-  bit [31:0] end_value;
-  axi_read(addr, end_value);
-  if (end_value - start_value != 32'(expected)) begin
-    tb_error($sformatf("%s rose by %0d, expected %0d", name, end_value - start_value, expected));
-  end
 endtask
 
 // ============================================================================
@@ -755,11 +588,6 @@ endtask
 // ============================================================================
 // PME_Turn_Off and PME_TO_Ack
 // ============================================================================
-task automatic turn_off();
-  /*verilator no_inline_task*/
-  partners[0].send(tlp_message(CODE_PME_TURN_OFF, ROUTE_BCAST, HOST_RID));
-endtask
-
 task automatic test_pme_turn_off();
   bit        ok;
   bit [31:0] bcast_before;
@@ -828,113 +656,6 @@ task automatic test_pme_turn_off();
   check_counter(AXI_INT_MSG_OTHER, other_before, pme_responder.answers - answers_before + 1,
                 "INT_MSG_OTHER");
   model_close();
-endtask
-
-// ============================================================================
-// Broadcast barrier
-// ============================================================================
-// Copies of a broadcast never pass the posted writes that port 0 queued before it
-task automatic test_bcast_barrier();
-  pme_responder_start();
-  for (int port = 1; port < NUM_PORTS; port++) begin
-    partners[port].set_credits(0, CLASS_P, 4 + $urandom_range(8), 32 + $urandom_range(32));
-    partners[port].release_delay = 100 + $urandom_range(300);
-  end
-  irq_bring_up();
-  for (int round = 0; round < 6; round++) begin
-    for (int count = 0; count < 12; count++) begin
-      partners[0].send(make_write(0, 1 + $urandom_range(NUM_DS_PORTS - 1), random_length()));
-    end
-    if (round % 2 == 0) begin
-      partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0,
-                                   32'h1AB0_0000 + 32'(round)));
-    end else begin
-      turn_off();
-    end
-    for (int count = 0; count < 6; count++) begin
-      partners[0].send(make_write(0, 1 + $urandom_range(NUM_DS_PORTS - 1), random_length()));
-    end
-    wait_cycles(200 + $urandom_range(800));
-  end
-  irq_settle(2000);
-  model_close(100000);
-endtask
-
-// ============================================================================
-// Broadcast fence
-// ============================================================================
-// Short writes from port 0 to every downstream port, in port order
-task automatic fence_writes(input int per_port);
-  /*verilator no_inline_task*/
-  for (int count = 0; count < per_port; count++) begin
-    for (int port = 1; port < NUM_PORTS; port++) begin
-      partners[0].send(make_write(0, port, 1 + $urandom_range(15)));
-    end
-  end
-endtask
-
-task automatic vendor_broadcast(input bit [31:0] tag_word);
-  partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0, tag_word));
-endtask
-
-// Writes to every port right before and right after each broadcast. Partner 3
-// withholds posted credits so that its copies wait behind earlier writes and
-// fill its queue, and partner 6 does the same until its link falls, which
-// discards both of its waiting copies.
-task automatic test_bcast_fence();
-  localparam int BLOCKED = 3;
-  localparam int FALLING = 6;
-  bit        ok;
-  bit [31:0] bcast_before;
-  bit [31:0] drop_before;
-
-  pme_responder_start();
-  partners[BLOCKED].set_credits(0, CLASS_P, 4, 64);
-  partners[FALLING].set_credits(0, CLASS_P, 4, 64);
-  irq_bring_up();
-  axi_read(AXI_INT_MSG_BCAST, bcast_before);
-  axi_read(AXI_INT_BCAST_DROP, drop_before);
-
-  // Every link up, one partner holding its copies back
-  partners[BLOCKED].withhold[0][int'(CLASS_P)] = 1'b1;
-  for (int round = 0; round < 6; round++) begin
-    fence_writes(2);
-    if (round == 1) begin
-      turn_off();
-    end else begin
-      vendor_broadcast(32'h1FE0_0000 + 32'(round));
-    end
-    fence_writes(2);
-    wait_cycles(50 + $urandom_range(150));
-  end
-  wait_cycles(1500);
-  partners[BLOCKED].withhold[0][int'(CLASS_P)] = 1'b0;
-  partners[BLOCKED].release_held(0, CLASS_P);
-  irq_settle(2000);
-
-  // A link that falls while its copies wait
-  partners[FALLING].withhold[0][int'(CLASS_P)] = 1'b1;
-  fence_writes(5);
-  vendor_broadcast(32'h1FE0_0010);
-  fence_writes(1);
-  turn_off();
-  fence_writes(2);
-  wait_cycles(800);
-  partners[FALLING].withhold[0][int'(CLASS_P)] = 1'b0;
-  phys[FALLING].link_down(400);
-  irq_settle(1500);
-  wait_links_active('1, 20000, ok);
-  if (!ok) return;
-
-  // The fence holds again on the returned link
-  fence_writes(2);
-  vendor_broadcast(32'h1FE0_0020);
-  fence_writes(2);
-  irq_settle(2000);
-
-  check_counter(AXI_INT_MSG_BCAST, bcast_before, 9, "INT_MSG_BCAST");
-  check_counter(AXI_INT_BCAST_DROP, drop_before, 2, "INT_BCAST_DROP");
-  model_close(100000);
 endtask
 
 // ============================================================================
@@ -1175,4 +896,134 @@ task automatic test_random_mix_irq();
     msi_read(port);
   end
   model_close(100000);
+endtask
+
+// ============================================================================
+// INTx messages held on a busy path
+// ============================================================================
+// Four upstream wires rise and fall again while port 0 has no posted credits.
+// The message queue fills, so later Deasserts are held while further wires
+// fall. Every change is sent, in order, once credits return.
+task automatic test_intx_busy();
+  gsw_model_pkg::gsw_ref_tlp found[$];
+  bit [7:0] expected[$];
+  int       mark;
+
+  upstream_posted_limit();
+  irq_bring_up();
+  upstream_posted_exhaust();
+  mark = model_env.egress_log[0].size();
+
+  // INTA of ports 1 to 4 drives upstream INTA to INTD
+  for (int port = 1; port <= 4; port++) begin
+    send_intx(port, 0, 1'b1);
+    wait_cycles(150);
+  end
+  for (int port = 1; port <= 4; port++) begin
+    send_intx(port, 0, 1'b0);
+    wait_cycles(150);
+  end
+  wait_cycles(250);
+  upstream_messages(mark, CODE_ASSERT_INTA, CODE_DEASSERT_INTA + 3, found);
+  if (found.size() != 0) begin
+    tb_error($sformatf("%0d INTx messages left port 0 without posted credits", found.size()));
+  end
+
+  upstream_posted_release();
+  irq_settle(1000);
+  expected = '{8'h20, 8'h21, 8'h22, 8'h23, 8'h24, 8'h25, 8'h26, 8'h27};
+  upstream_messages(mark, CODE_ASSERT_INTA, CODE_DEASSERT_INTA + 3, found);
+  if (found.size() != expected.size()) begin
+    tb_error($sformatf("%0d INTx messages on port 0, expected %0d", found.size(),
+                       expected.size()));
+  end
+  foreach (found[index]) begin
+    if (index < expected.size() && found[index].msg_code() != expected[index]) begin
+      tb_error($sformatf("INTx message %0d has code %02h, expected %02h", index,
+                         found[index].msg_code(), expected[index]));
+    end
+  end
+  model_close();
+endtask
+
+// ============================================================================
+// MSI held on a busy path
+// ============================================================================
+// Attention buttons of ports 1 to 4 send MSIs that fill the message queue
+// while port 0 has no posted credits. Port 5's MSI is then held, and its
+// interrupt level falls and rises again, which sets the Pending Bit. Both of
+// port 5's messages leave, in order, once credits return.
+task automatic test_msi_busy();
+  localparam int HELD = 5;
+  gsw_model_pkg::gsw_ref_tlp seen;
+  logic [31:0] pending;
+  int          mark;
+  int          held_msis;
+
+  upstream_posted_limit();
+  irq_bring_up();
+  for (int port = 1; port <= HELD; port++) begin
+    msi_setup(port, 1'b0);
+    hotplug_enable(port, SLOT_EN_BUTTON | SLOT_EN_HOTPLUG);
+  end
+  irq_settle();
+  upstream_posted_exhaust();
+  mark = model_env.egress_log[0].size();
+
+  for (int port = 1; port < HELD; port++) begin
+    press_button(port);
+    wait_cycles(100);
+  end
+  press_button(HELD);
+  wait_cycles(100);
+  err_cfg_write(HELD, CFG_SLOT_CTL, {STS_BUTTON, 16'h0}, 4'b1100);
+  wait_cycles(20);
+  press_button(HELD);
+  wait_cycles(100);
+  axi_read(cfg_window(HELD, CFG_MSI_PENDING), pending);
+  if (!pending[0]) begin
+    tb_error($sformatf("Pending Bit of bridge %0d reads %08h while its first MSI is held", HELD,
+                       pending));
+  end
+  if (model_env.egress_log[0].size() != mark) begin
+    tb_error("a TLP left port 0 without posted credits");
+  end
+
+  upstream_posted_release();
+  irq_settle(1000);
+  axi_read(cfg_window(HELD, CFG_MSI_PENDING), pending);
+  if (pending[0]) begin
+    tb_error($sformatf("Pending Bit of bridge %0d still set after its MSIs left", HELD));
+  end
+  held_msis = 0;
+  for (int index = mark; index < model_env.egress_log[0].size(); index++) begin
+    seen = model_env.egress_log[0][index];
+    if (seen.is_posted() && !seen.is_msg() && seen.requester_id() == bridge_id(HELD)) begin
+      held_msis++;
+    end
+  end
+  if (held_msis != 2) begin
+    tb_error($sformatf("%0d MSIs of bridge %0d, expected 2", held_msis, HELD));
+  end
+  model_close();
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+task automatic gsw_run_irq_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "hp_slot_events":     `GSW_TEST(test_hp_slot_events())
+    "hp_power":           `GSW_TEST(test_hp_power())
+    "hp_surprise_removal":`GSW_TEST(test_hp_surprise_removal())
+    "msi_mask":           `GSW_TEST(test_msi_mask())
+    "intx_swizzle":       `GSW_TEST(test_intx_swizzle())
+    "pme_turn_off":       `GSW_TEST(test_pme_turn_off())
+    "random_mix_irq":     `GSW_TEST(test_random_mix_irq())
+    "msg_table":          `GSW_TEST(test_msg_table())
+    "intx_busy":          `GSW_TEST(test_intx_busy())
+    "msi_busy":           `GSW_TEST(test_msi_busy())
+    default:              found = 1'b0;
+  endcase
 endtask

@@ -1,8 +1,276 @@
 // ============================================================================
-// gsw_tests_order.svh : ordering and issue pipeline tests
+// gsw_tests_order.svh : top-level tests of ordering and the queues
 // ============================================================================
 
 /* verilator lint_off IMPURE */
+
+// ============================================================================
+// Target measurements
+// ============================================================================
+// 64-byte writes with a read every eighth TLP, from every port to its
+// neighbour. Each source enqueues nearly every cycle, so the ordering checks
+// pick their next watched queue in cycles with an enqueue to it.
+task automatic test_order_retarget();
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  for (int unsigned step = 0; step < 6000; step++) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (partners[port].tx_q.size() < 4) begin
+        if (source_tag[port] % 8 == 7) begin
+          partners[port].send(make_read(port, (port + 1) % NUM_PORTS, 16));
+        end else begin
+          partners[port].send(make_write(port, (port + 1) % NUM_PORTS, 16));
+        end
+      end
+    end
+    @(posedge clk);
+  end
+  model_close(60000);
+endtask
+
+// ============================================================================
+// Directed corner cases
+// ============================================================================
+// An IDO completion from drive 3:0.0 must not pass that drive's earlier posted
+// write to the host while the upstream port is short of posted credits
+task automatic test_ido_order();
+  gsw_tlp cpl;
+  int     early;
+  partners[0].set_credits(0, CLASS_P, 2, 16);
+  partners[0].withhold[0][int'(CLASS_P)] = 1'b1;
+  bring_up();
+  keep_received(1'b0);
+
+  // Two writes use up the credits, the third waits
+  for (int count = 0; count < 3; count++) begin
+    partners[3].send(make_write(3, 0, 4));
+  end
+  wait_cycles(400);
+
+  // Completions and a read behind it
+  cpl = tlp_completion(source_rid(3), STATUS_SC, HOST_RID, 8'h21, 7'h0, 12'd16,
+                       pattern(4, 32'hC0DE_0000));
+  tlp_set_attr(cpl, 1'b0, 1'b0, 1'b1);
+  partners[3].send(cpl);
+  cpl = tlp_completion(source_rid(3), STATUS_SC, HOST_RID, 8'h22, 7'h0, 12'd4,
+                       pattern(1, 32'hC0DE_1000));
+  partners[3].send(cpl);
+  cpl = make_read(3, 0, 2);
+  tlp_set_attr(cpl, 1'b0, 1'b0, 1'b1);
+  partners[3].send(cpl);
+  cpl = tlp_completion(source_rid(3) | 16'h0001, STATUS_SC, HOST_RID, 8'h23, 7'h0, 12'd4,
+                       pattern(1, 32'hC0DE_2000));
+  tlp_set_attr(cpl, 1'b0, 1'b0, 1'b1);
+  partners[3].send(cpl);
+  wait_cycles(2000);
+
+  early = 0;
+  for (int index = 0; index < model_env.egress_log[0].size(); index++) begin
+    gsw_model_pkg::gsw_ref_tlp seen;
+    seen = model_env.egress_log[0][index];
+    if ((seen.is_cpl() && seen.completer_id() == source_rid(3)) ||
+        (!seen.is_posted() && !seen.is_cpl())) begin
+      early++;
+    end
+  end
+  $display("FIGURE: IDO order, %0d same-ID TLPs from drive 3 reached the host ahead of its write",
+           early);
+  if (early != 0) begin
+    tb_error($sformatf("%0d TLPs with drive 3's own ID passed its waiting posted write", early));
+  end
+
+  partners[0].withhold[0][int'(CLASS_P)] = 1'b0;
+  partners[0].release_held(0, CLASS_P);
+  model_close();
+endtask
+
+// ============================================================================
+// Broadcast barrier
+// ============================================================================
+// Copies of a broadcast never pass the posted writes that port 0 queued before it
+task automatic test_bcast_barrier();
+  pme_responder_start();
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    partners[port].set_credits(0, CLASS_P, 4 + $urandom_range(8), 32 + $urandom_range(32));
+    partners[port].release_delay = 100 + $urandom_range(300);
+  end
+  irq_bring_up();
+  for (int round = 0; round < 6; round++) begin
+    for (int count = 0; count < 12; count++) begin
+      partners[0].send(make_write(0, 1 + $urandom_range(NUM_DS_PORTS - 1), random_length()));
+    end
+    if (round % 2 == 0) begin
+      partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0,
+                                   32'h1AB0_0000 + 32'(round)));
+    end else begin
+      turn_off();
+    end
+    for (int count = 0; count < 6; count++) begin
+      partners[0].send(make_write(0, 1 + $urandom_range(NUM_DS_PORTS - 1), random_length()));
+    end
+    wait_cycles(200 + $urandom_range(800));
+  end
+  irq_settle(2000);
+  model_close(100000);
+endtask
+
+// ============================================================================
+// Broadcast fence
+// ============================================================================
+// Short writes from port 0 to every downstream port, in port order
+task automatic fence_writes(input int per_port);
+  /*verilator no_inline_task*/
+  for (int count = 0; count < per_port; count++) begin
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      partners[0].send(make_write(0, port, 1 + $urandom_range(15)));
+    end
+  end
+endtask
+
+task automatic vendor_broadcast(input bit [31:0] tag_word);
+  partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0, tag_word));
+endtask
+
+// Writes to every port right before and right after each broadcast. Partner 3
+// withholds posted credits so that its copies wait behind earlier writes and
+// fill its queue, and partner 6 does the same until its link falls, which
+// discards both of its waiting copies.
+task automatic test_bcast_fence();
+  localparam int BLOCKED = 3;
+  localparam int FALLING = 6;
+  bit        ok;
+  bit [31:0] bcast_before;
+  bit [31:0] drop_before;
+
+  pme_responder_start();
+  partners[BLOCKED].set_credits(0, CLASS_P, 4, 64);
+  partners[FALLING].set_credits(0, CLASS_P, 4, 64);
+  irq_bring_up();
+  axi_read(AXI_INT_MSG_BCAST, bcast_before);
+  axi_read(AXI_INT_BCAST_DROP, drop_before);
+
+  // Every link up, one partner holding its copies back
+  partners[BLOCKED].withhold[0][int'(CLASS_P)] = 1'b1;
+  for (int round = 0; round < 6; round++) begin
+    fence_writes(2);
+    if (round == 1) begin
+      turn_off();
+    end else begin
+      vendor_broadcast(32'h1FE0_0000 + 32'(round));
+    end
+    fence_writes(2);
+    wait_cycles(50 + $urandom_range(150));
+  end
+  wait_cycles(1500);
+  partners[BLOCKED].withhold[0][int'(CLASS_P)] = 1'b0;
+  partners[BLOCKED].release_held(0, CLASS_P);
+  irq_settle(2000);
+
+  // A link that falls while its copies wait
+  partners[FALLING].withhold[0][int'(CLASS_P)] = 1'b1;
+  fence_writes(5);
+  vendor_broadcast(32'h1FE0_0010);
+  fence_writes(1);
+  turn_off();
+  fence_writes(2);
+  wait_cycles(800);
+  partners[FALLING].withhold[0][int'(CLASS_P)] = 1'b0;
+  phys[FALLING].link_down(400);
+  irq_settle(1500);
+  wait_links_active('1, 20000, ok);
+  if (!ok) return;
+
+  // The fence holds again on the returned link
+  fence_writes(2);
+  vendor_broadcast(32'h1FE0_0020);
+  fence_writes(2);
+  irq_settle(2000);
+
+  check_counter(AXI_INT_MSG_BCAST, bcast_before, 9, "INT_MSG_BCAST");
+  check_counter(AXI_INT_BCAST_DROP, drop_before, 2, "INT_BCAST_DROP");
+  model_close(100000);
+endtask
+
+// ============================================================================
+// Settings
+// ============================================================================
+localparam int COPY_QUEUE         = 4;
+
+// ============================================================================
+// Broadcast settle table full
+// ============================================================================
+// Partner 3 withholds posted credits, so the copy of the first broadcast waits
+// behind writes to port 3 and holds its settle entry. Broadcasts on TC2 are
+// discarded by the internal function. Each later broadcast is first discarded,
+// for its own bad LCRC or behind a bad TLP, and then arrives again on the
+// partner's replay. Discarded broadcasts hold entries behind the first. The table fills while port 3's copy
+// queue fills. No copy of a later broadcast may leave before port 3 has room,
+// and once partner 3 returns credits every broadcast is copied once to every
+// port, in fence order with the writes around it.
+task automatic test_bcast_settle_full();
+  localparam int BLOCKED = 3;
+  localparam int ROUNDS  = 8;
+  localparam bit [31:0] TAG = 32'h5E77_0000;
+  bit [31:0] bcast_before;
+  bit [31:0] drop_before;
+  int        copies[NUM_PORTS][ROUNDS];
+  int        queued;
+
+  partners[BLOCKED].set_credits(0, CLASS_P, 4, 64);
+  irq_bring_up();
+  axi_read(AXI_INT_MSG_BCAST, bcast_before);
+  axi_read(AXI_INT_MSG_DROP, drop_before);
+
+  partners[BLOCKED].withhold[0][int'(CLASS_P)] = 1'b1;
+  for (int count = 0; count < 6; count++) begin
+    partners[0].send(make_write(0, BLOCKED, 4));
+  end
+  vendor_broadcast(TAG);
+  for (int count = 0; count < ROUNDS - 1; count++) begin
+    partners[0].send(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0,
+                                 TAG + 32'h100 + 32'(count), , 2));
+  end
+  wait_cycles(400);
+  // The bad TLP is the broadcast itself, or a long write right before it, so
+  // that the broadcast is squashed behind it
+  for (int round = 1; round < ROUNDS; round++) begin
+    phys[0].rx_bad_lcrc = 1;
+    if (round % 2 == 0) partners[0].send(make_write(0, 1, 128));
+    vendor_broadcast(TAG + 32'(round));
+    fence_writes(1);
+    wait_cycles(600);
+  end
+  wait_cycles(1000);
+
+  // Port 3's copy queue holds four copies, so at most four broadcasts have
+  // copies out before it has room
+  copies = '{default: 0};
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    foreach (model_env.egress_log[port][index]) begin
+      gsw_model_pkg::gsw_ref_tlp seen;
+      seen = model_env.egress_log[port][index];
+      if (seen.is_msg() && seen.dws.size() > 3 && seen.dws[3] - TAG < ROUNDS) begin
+        copies[port][seen.dws[3] - TAG]++;
+      end
+    end
+  end
+  queued = 0;
+  for (int round = 0; round < ROUNDS; round++) begin
+    if (copies[1][round] != 0) queued++;
+  end
+  if (queued > COPY_QUEUE || copies[BLOCKED][0] != 0) begin
+    tb_error($sformatf("%0d broadcasts copied to port 1 and %0d first copies to port %0d while port %0d had no credits",
+                       queued, copies[BLOCKED][0], BLOCKED, BLOCKED));
+  end
+
+  partners[BLOCKED].withhold[0][int'(CLASS_P)] = 1'b0;
+  partners[BLOCKED].release_held(0, CLASS_P);
+  irq_settle(2000);
+  check_counter(AXI_INT_MSG_BCAST, bcast_before, ROUNDS, "INT_MSG_BCAST");
+  check_counter(AXI_INT_MSG_DROP, drop_before, ROUNDS - 1, "INT_MSG_DROP");
+  model_close(100000);
+endtask
 
 // ============================================================================
 // Settings
@@ -470,22 +738,133 @@ task automatic test_qm_all_ports_fetch();
 endtask
 
 // ============================================================================
+// Helpers
+// ============================================================================
+// Configuration reads of the Vendor ID of each bridge, sent without waiting
+task automatic review_cfg_reads(input int count);
+  for (int index = 0; index < count; index++) begin
+    int bridge;
+    bridge = index % NUM_PORTS;
+    if (bridge == 0) begin
+      partners[0].send(tlp_cfg(1'b0, 1'b0, UPSTREAM_BUS, 5'd0, 3'd0, 0, HOST_RID, host_tag++));
+    end else begin
+      partners[0].send(tlp_cfg(1'b0, 1'b1, INTERNAL_BUS, 5'(bridge - 1), 3'd0, 0, HOST_RID,
+                               host_tag++));
+    end
+  end
+endtask
+
+// ============================================================================
+// Broadcast then read
+// ============================================================================
+// Each round queues configuration reads and three vendor broadcasts at port 0,
+// then a read and a completion to every downstream port. The internal function
+// is kept busy by the requests ahead, so the copies of the last broadcast are
+// made while the reads and completions that follow it already wait at the
+// queue manager. At every downstream partner the copy must come first.
+task automatic test_bcast_then_read();
+  localparam int ROUNDS     = 8;
+  localparam int BROADCASTS = 3;
+  bit [31:0] last_word[ROUNDS];
+  bit [7:0]  read_tag[ROUNDS][NUM_PORTS];
+  bit [7:0]  cpl_tag[ROUNDS][NUM_PORTS];
+  bit [31:0] bcast_before;
+  int        mark[NUM_PORTS];
+  int        passed;
+
+  irq_bring_up();
+  axi_read(AXI_INT_MSG_BCAST, bcast_before);
+  for (int port = 0; port < NUM_PORTS; port++) mark[port] = model_env.egress_log[port].size();
+
+  // Stimulus
+  for (int round = 0; round < ROUNDS; round++) begin
+    review_cfg_reads(6 + $urandom_range(6));
+    for (int count = 0; count < BROADCASTS; count++) begin
+      last_word[round] = 32'h1BD0_0000 + 32'(round * BROADCASTS + count);
+      vendor_broadcast(last_word[round]);
+    end
+    for (int step = 0; step < NUM_DS_PORTS; step++) begin
+      gsw_tlp read;
+      int     port;
+      port                  = 1 + (round + step) % NUM_DS_PORTS;
+      read                  = make_read(0, port, 1 + $urandom_range(15));
+      read_tag[round][port] = read.tag();
+      cpl_tag[round][port]  = 8'(round * NUM_PORTS + port);
+      if (round % 2 == 0) begin
+        partners[0].send(read);
+        partners[0].send(host_completion(port, cpl_tag[round][port]));
+      end else begin
+        partners[0].send(host_completion(port, cpl_tag[round][port]));
+        partners[0].send(read);
+      end
+    end
+    wait_cycles(300 + $urandom_range(700));
+  end
+  irq_settle(3000);
+
+  // Copy ahead of the read and the completion at every port
+  passed = 0;
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    for (int round = 0; round < ROUNDS; round++) begin
+      int copy_at;
+      int read_at;
+      int cpl_at;
+      copy_at = -1;
+      read_at = -1;
+      cpl_at  = -1;
+      for (int index = mark[port]; index < model_env.egress_log[port].size(); index++) begin
+        gsw_model_pkg::gsw_ref_tlp seen;
+        seen = model_env.egress_log[port][index];
+        if (seen.is_msg() && seen.dws.size() > 3 && seen.dws[3] == last_word[round]) begin
+          copy_at = index;
+        end else if (seen.is_mem() && !seen.has_data() && seen.requester_id() == HOST_RID &&
+                     seen.tag() == read_tag[round][port]) begin
+          read_at = index;
+        end else if (seen.is_cpl() && seen.completer_id() == HOST_RID &&
+                     seen.tag() == cpl_tag[round][port]) begin
+          cpl_at = index;
+        end
+      end
+      if (copy_at < 0 || read_at < 0 || cpl_at < 0) begin
+        tb_error($sformatf("port %0d round %0d: copy at %0d, read at %0d, completion at %0d",
+                           port, round, copy_at, read_at, cpl_at));
+      end else if (read_at < copy_at || cpl_at < copy_at) begin
+        passed++;
+        tb_error($sformatf("port %0d round %0d: broadcast copy %08h at %0d, read at %0d, completion at %0d",
+                           port, round, last_word[round], copy_at, read_at, cpl_at));
+      end
+    end
+  end
+  $display("NOTE  broadcast then read: %0d of %0d ports and rounds saw a read or completion pass the copy",
+           passed, ROUNDS * NUM_DS_PORTS);
+
+  check_counter(AXI_INT_MSG_BCAST, bcast_before, ROUNDS * BROADCASTS, "INT_MSG_BCAST");
+  model_close(100000);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_order_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "order_wrap_read":     `GSW_TEST(test_order_wrap_read())
-    "order_wrap_reads":    `GSW_TEST(test_order_wrap_reads())
-    "order_wrap_cpl":      `GSW_TEST(test_order_wrap_cpl())
-    "order_wrap_stale":    `GSW_TEST(test_order_wrap_stale())
-    "order_wrap_queued":   `GSW_TEST(test_order_wrap_queued())
-    "order_pairs":         `GSW_TEST(test_order_pairs())
-    "qm_enqueue_sweep":    `GSW_TEST(test_qm_enqueue_sweep())
-    "qm_underrun_rewind":  `GSW_TEST(test_qm_underrun_rewind())
-    "qm_flush_sweep":      `GSW_TEST(test_qm_flush_sweep())
-    "qm_contain_sweep":    `GSW_TEST(test_qm_contain_sweep())
-    "qm_all_ports_fetch":  `GSW_TEST(test_qm_all_ports_fetch())
-    default:               found = 1'b0;
+    "ido_order":         `GSW_TEST(test_ido_order())
+    "bcast_barrier":     `GSW_TEST(test_bcast_barrier())
+    "order_retarget":    `GSW_TEST(test_order_retarget())
+    "bcast_fence":       `GSW_TEST(test_bcast_fence())
+    "order_wrap_read":   `GSW_TEST(test_order_wrap_read())
+    "order_wrap_reads":  `GSW_TEST(test_order_wrap_reads())
+    "order_wrap_cpl":    `GSW_TEST(test_order_wrap_cpl())
+    "order_wrap_stale":  `GSW_TEST(test_order_wrap_stale())
+    "order_wrap_queued": `GSW_TEST(test_order_wrap_queued())
+    "order_pairs":       `GSW_TEST(test_order_pairs())
+    "qm_enqueue_sweep":  `GSW_TEST(test_qm_enqueue_sweep())
+    "qm_underrun_rewind":`GSW_TEST(test_qm_underrun_rewind())
+    "qm_flush_sweep":    `GSW_TEST(test_qm_flush_sweep())
+    "qm_contain_sweep":  `GSW_TEST(test_qm_contain_sweep())
+    "qm_all_ports_fetch":`GSW_TEST(test_qm_all_ports_fetch())
+    "bcast_then_read":   `GSW_TEST(test_bcast_then_read())
+    "bcast_settle_full": `GSW_TEST(test_bcast_settle_full())
+    default:             found = 1'b0;
   endcase
 endtask

@@ -1,23 +1,289 @@
 // ============================================================================
-// gsw_tests_reset.svh : reset and coverage-closure tests, with dispatch
+// gsw_tests_reset.svh : top-level tests of resets and link events
 // ============================================================================
 
 /* verilator lint_off IMPURE */
 
 // ============================================================================
+// Reset in mid-traffic, with an access in the first cycle after it
+// ============================================================================
+task automatic test_reset_traffic();
+  logic [31:0] data;
+  logic [1:0]  resp;
+  bit          ok;
+  bit          read_done;
+
+  bring_up();
+  keep_received(1'b0);
+  random_traffic(300, 0);
+  wait_cycles(150);
+
+  // Core reset with traffic in flight; nothing owed survives it
+  #(HALF_PERIOD / 2);
+  rst_n = 1'b0;
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    partners[port].tx_q.delete();
+  end
+  wait_cycles(20);
+  model_env.reset();
+  model_errors_counted = 0;
+  @(negedge clk);
+  rst_n = 1'b1;
+
+  // Read presented in the first cycle after reset ends
+  read_done = 1'b0;
+  fork
+    begin
+      u_axi.read(AXI_ID, data, resp, ok);
+      read_done = 1'b1;
+    end
+  join_none
+  wait_cycles(200);
+  if (!read_done || !ok || resp != 2'b00 || data != 32'h4753_5750) begin
+    tb_error($sformatf("ID read after reset: done %0b ok %0b resp %0d data %08h", read_done, ok,
+                       resp, data));
+  end
+
+  // Everything comes back and works again
+  wait_links_active(1, 20000, ok);
+  enumerate_full();
+  auto_complete_all(1'b1);
+  random_traffic(300, 20);
+  model_close(60000);
+endtask
+
+// ============================================================================
+// Directed corner cases
+// ============================================================================
+// Upstream link-down: the switch disables the downstream links, the partners reset,
+// and everything comes back to DL_Active
+task automatic test_upstream_linkdown();
+  bit ok;
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  random_traffic(200, 20);
+
+  // Traffic drains first, so that every TLP has one predicted outcome
+  settle(40000);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    model_env.link_disable_seen[port] = 1'b0;
+  end
+
+  phys[0].link_down(400);
+  wait_cycles(1000);
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    if (!model_env.link_disable_seen[port]) begin
+      tb_error($sformatf("link_disable_o of port %0d never asserted after upstream link-down",
+                         port));
+    end
+    if (phys[port].link_drops == 0) begin
+      tb_error($sformatf("the link of port %0d never went down", port));
+    end
+  end
+  if (model_env.link_disable_seen[0]) tb_error("link_disable_o of port 0 asserted");
+
+  wait_links_active('1, 40000, ok);
+  if (!ok) return;
+  enumerate_full();
+  random_traffic(300, 20);
+  model_close(60000);
+endtask
+
+// ============================================================================
+// Upstream link-down with TLPs in flight (R14)
+// ============================================================================
+task automatic test_upstream_linkdown_flight();
+  bit ok;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  fork
+    random_traffic(400, 50);
+    begin
+      wait_cycles(1500);
+      phys[0].link_down(400);
+    end
+  join
+  for (int port = 0; port < NUM_PORTS; port++) partners[port].tx_q.delete();
+  wait_links_active('1, 40000, ok);
+  if (!ok) return;
+
+  // Completions the host took before the link-down must not answer the new configuration reads
+  partners[0].rx_q.delete();
+  enumerate_full();
+  auto_complete_all(1'b1);
+  random_traffic(300, 30);
+  model_close(60000);
+  check_credits_restored();
+endtask
+
+// ============================================================================
+// Queued TLPs at a link that falls and returns at once
+// ============================================================================
+// Writes and reads from two sources, every source keeping them in order
+task automatic queue_pairs(input int target, input int source_a, input int source_b,
+                           input int count, input int write_dw, input int read_dw);
+  for (int index = 0; index < count; index++) begin
+    partners[source_a].send(make_write(source_a, target, write_dw));
+    partners[source_a].send(make_read(source_a, target, read_dw));
+    partners[source_b].send(make_write(source_b, target, write_dw));
+    partners[source_b].send(make_read(source_b, target, read_dw));
+  end
+endtask
+
+task automatic wait_queued(input int port, input int minimum);
+  bit ok;
+  wait_partners_idle('1, 40000, ok);
+  wait_cycles(2000);
+  $display("NOTE  port %0d: %0d TLPs owed when its link falls", port,
+           model_env.sb.outstanding(port));
+  if (model_env.sb.outstanding(port) < minimum) begin
+    tb_error($sformatf("port %0d: only %0d TLPs queued, at least %0d expected", port,
+                       model_env.sb.outstanding(port), minimum));
+  end
+endtask
+
+// LinkUp low for two cycles and high again at once, so the link returns while the
+// flush is still going on in a slow design
+task automatic quick_relink(input int port);
+  int unsigned delay;
+  delay                = phys[port].up_delay;
+  phys[port].up_delay  = 1;
+  phys[port].link_down(2);
+  wait_cycles(8);
+  phys[port].up_delay  = delay;
+endtask
+
+// A downstream port whose partner holds back posted credits, with writes and reads
+// queued for it from port 0 and a peer
+task automatic relink_downstream(input int port, input int peer);
+  logic [31:0] posted_before;
+  logic [31:0] ur_before;
+  int          mark_host;
+  int          mark_peer;
+  int          drops_before;
+  int          cut_before;
+  int          drops;
+  int          cut;
+  int          urs;
+  bit          ok;
+
+  partners[port].withhold[0][int'(CLASS_P)] = 1'b1;
+  queue_pairs(port, 0, peer, 20, 16, 8);
+  wait_queued(port, 40);
+
+  axi_read(port_reg(port, PORT_POSTED_DROP), posted_before);
+  axi_read(AXI_INT_UR_CPL, ur_before);
+  mark_host    = model_env.egress_log[0].size();
+  mark_peer    = model_env.egress_log[peer].size();
+  drops_before = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED);
+  cut_before   = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
+
+  // The returning link gets its credits back as usual
+  tb_note($sformatf("port %0d: link down and up with %0d TLPs owed", port,
+                    model_env.sb.outstanding(port)));
+  partners[port].withhold[0][int'(CLASS_P)] = 1'b0;
+  quick_relink(port);
+  wait_links_active(8'(1 << port), 20000, ok);
+  if (!ok) return;
+  tb_note($sformatf("port %0d: link active again", port));
+
+  // New traffic reaches the port after the relink
+  queue_pairs(port, 0, peer, 8, 16, 8);
+  model_close(60000);
+
+  // Every queued write is counted at the port, every queued read answered with UR
+  drops = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED) - drops_before;
+  cut   = model_env.sb.egress_drops(port, gsw_model_pkg::DROP_PORT_POSTED, 1'b1) - cut_before;
+  urs   = status_since(0, mark_host, STATUS_UR) + status_since(peer, mark_peer, STATUS_UR);
+  if (drops == 0) tb_error($sformatf("port %0d: no queued write was dropped", port));
+  if (urs == 0) tb_error($sformatf("port %0d: no queued read was answered with UR", port));
+  check_counter_rise(port_reg(port, PORT_POSTED_DROP), posted_before, drops, cut,
+                     $sformatf("POSTED_DROP of port %0d", port));
+  check_counter_rise(AXI_INT_UR_CPL, ur_before, urs, 0, "INT_UR_CPL");
+endtask
+
+// Port 0 with completions and writes queued for it; its link-down also takes the
+// downstream links down and resets the bridges
+task automatic relink_upstream(input int peer_a, input int peer_b);
+  logic [31:0] posted_before;
+  logic [31:0] cpl_before;
+  int          posted_drops[2];
+  int          posted_cut[2];
+  int          cpl_drops[2];
+  int          cpl_cut[2];
+  bit          ok;
+
+  partners[0].withhold[0][int'(CLASS_P)]   = 1'b1;
+  partners[0].withhold[0][int'(CLASS_CPL)] = 1'b1;
+  for (int index = 0; index < 16; index++) begin
+    partners[0].send(make_read(0, (index % 2 == 0) ? peer_a : peer_b, 8));
+  end
+  queue_pairs(0, peer_a, peer_b, 12, 16, 4);
+  wait_queued(0, 30);
+
+  axi_read(port_reg(0, PORT_POSTED_DROP), posted_before);
+  axi_read(port_reg(0, PORT_CPL_DROP), cpl_before);
+  posted_drops[0] = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED);
+  posted_cut[0]   = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
+  cpl_drops[0]    = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL);
+  cpl_cut[0]      = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL, 1'b1);
+
+  tb_note($sformatf("port 0: link down and up with %0d TLPs owed", model_env.sb.outstanding(0)));
+  partners[0].withhold[0][int'(CLASS_P)]   = 1'b0;
+  partners[0].withhold[0][int'(CLASS_CPL)] = 1'b0;
+  for (int port = 0; port < NUM_PORTS; port++) partners[port].tx_q.delete();
+  quick_relink(0);
+  wait_links_active('1, 40000, ok);
+  if (!ok) return;
+  tb_note("port 0: every link active again");
+
+  // Completions taken by the host before the link-down must not answer the new reads
+  partners[0].rx_q.delete();
+  enumerate_full();
+  auto_complete_all(1'b1);
+  queue_pairs(0, peer_a, peer_b, 8, 16, 4);
+  for (int index = 0; index < 8; index++) begin
+    partners[0].send(make_write(0, (index % 2 == 0) ? peer_a : peer_b, 16));
+    partners[0].send(make_read(0, (index % 2 == 0) ? peer_a : peer_b, 8));
+  end
+  model_close(60000);
+
+  posted_drops[1] = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED);
+  posted_cut[1]   = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_POSTED, 1'b1);
+  cpl_drops[1]    = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL);
+  cpl_cut[1]      = model_env.sb.egress_drops(0, gsw_model_pkg::DROP_PORT_CPL, 1'b1);
+  if (cpl_drops[1] == cpl_drops[0]) tb_error("port 0: no queued completion was dropped");
+  check_counter_rise(port_reg(0, PORT_POSTED_DROP), posted_before,
+                     posted_drops[1] - posted_drops[0], posted_cut[1] - posted_cut[0],
+                     "POSTED_DROP of port 0");
+  check_counter_rise(port_reg(0, PORT_CPL_DROP), cpl_before, cpl_drops[1] - cpl_drops[0],
+                     cpl_cut[1] - cpl_cut[0], "CPL_DROP of port 0");
+endtask
+
+task automatic test_relink_queued();
+  partners[3].set_credits(0, CLASS_P, 8, 64);
+  partners[0].set_credits(0, CLASS_P, 8, 64);
+  partners[0].set_credits(0, CLASS_CPL, 8, 64);
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  relink_downstream(3, 6);
+  relink_upstream(2, 5);
+  check_credits_restored();
+endtask
+
+// ============================================================================
 // Registers and settings
 // ============================================================================
-localparam logic [15:0] AXI_REPLAY_LIMIT   = 16'h0014;
-localparam logic [15:0] AXI_COUNTER_FIRST  = 16'h0020;
-localparam logic [15:0] AXI_COUNTER_LAST   = 16'h0050;
 localparam logic [15:0] PORT_VC_ARB        = 16'h0004;
-localparam logic [15:0] PORT_ARB           = 16'h0008;
-localparam logic [15:0] PORT_COUNTER_FIRST = 16'h0040;
-localparam logic [15:0] PORT_COUNTER_LAST  = 16'h0058;
 
 localparam int        CFG_LINK_CTL     = 'h50;
 localparam bit [31:0] LINK_CTL_DISABLE = 32'h0000_0010;
-localparam bit [31:0] BRIDGE_CTRL_SBR  = 32'h0040_0000;
+
 localparam bit [15:0] SLOT_IND_SET     = 16'h0240;
 
 // ============================================================================
@@ -59,61 +325,6 @@ always @(posedge clk) begin
     end
   end
 end
-
-// ============================================================================
-// Helpers
-// ============================================================================
-task automatic expect_register(input logic [15:0] addr, input logic [31:0] expected,
-                               input string name);
-  logic [31:0] value;
-  axi_read(addr, value);
-  if (value !== expected) begin
-    tb_error($sformatf("%s (%04h) reads %08h, expected %08h", name, addr, value, expected));
-  end
-endtask
-
-// Writes from every listed source, and reads where neither end is the quiet
-// port. Port 0 sends writes only, so that the host's configuration requests
-// keep tags of their own.
-task automatic reset_load(input int count, input bit [NUM_PORTS-1:0] sources,
-                          input int quiet = -1);
-  /*verilator no_inline_task*/
-  int sent;
-  int waited;
-  sent   = 0;
-  waited = 0;
-  while (sent < count && waited < 20000) begin
-    waited++;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (sources[port] && partners[port].tx_q.size() < 6 && sent < count) begin
-        int target;
-        target = other_port(port);
-        if (port != 0 && target != quiet && $urandom_range(99) < 30) begin
-          partners[port].send(make_read(port, target, random_length()));
-        end else begin
-          partners[port].send(make_write(port, target, random_length()));
-        end
-        sent++;
-        waited = 0;
-      end
-    end
-    @(posedge clk);
-  end
-  if (sent < count) tb_error($sformatf("load stalled after %0d of %0d TLPs", sent, count));
-endtask
-
-// Secondary Bus Reset of a bridge, by a configuration write of Bridge Control byte 2
-task automatic secondary_reset(input int bridge, input bit enable);
-  /*verilator no_inline_task*/
-  logic [31:0] value;
-  value = enable ? BRIDGE_CTRL_SBR : 32'h0;
-  if (bridge == 0) begin
-    host_cfg_raw(1'b1, 1'b0, UPSTREAM_BUS, 5'd0, 3'd0, CFG_BRIDGE_CTRL, value, 4'b0100);
-  end else begin
-    host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'(bridge - 1), 3'd0, CFG_BRIDGE_CTRL, value,
-                 4'b0100);
-  end
-endtask
 
 // ============================================================================
 // Core reset with an access in each cycle after it
@@ -454,344 +665,290 @@ task automatic test_switch_tlp_drops();
 endtask
 
 // ============================================================================
-// Routing corners
+// Settings
 // ============================================================================
-// Completions and ID-routed messages for the internal bus and for a port's own
-// bus range, and memory requests that lose their way to port 0 because the
-// upstream bridge's Bus Master Enable is clear or would leave by their own port
-task automatic test_route_corners();
-  localparam bit [7:0] CODE_VENDOR_0 = 8'h7E;
-  gsw_tlp tlp;
-
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-
-  // Completion and message for the internal bus, from below
-  partners[3].send(tlp_completion(source_rid(3), STATUS_SC, {INTERNAL_BUS, 8'h08}, 8'h31,
-                                  7'h0, 12'd4, '{32'hC0DE_0003}));
-  partners[3].send(tlp_message(CODE_VENDOR_0, ROUTE_BY_ID, source_rid(3), 8'h00,
-                               {INTERNAL_BUS, 8'h08, 16'h1AB0}));
-
-  // ID-routed messages into the port's own range, without and with Upstream Forwarding
-  partners[7].send(tlp_message(CODE_VENDOR_0, ROUTE_BY_ID, source_rid(7), 8'h00,
-                               {EXTRA_BUS, 8'h00, 16'h1AB0}));
-  partners[7].send(tlp_message(CODE_VENDOR_0, ROUTE_BY_ID, source_rid(7), 8'h00,
-                               {port_bus(7), 8'h00, 16'h1AB0}));
-  wait_partners_idle('1, 4000, idle_reached);
-  set_acs(7, 5'b10000);
-  partners[7].send(tlp_message(CODE_VENDOR_0, ROUTE_BY_ID, source_rid(7), 8'h00,
-                               {EXTRA_BUS, 8'h00, 16'h1AB1}));
-  partners[7].send(tlp_message(CODE_VENDOR_0, ROUTE_BY_ID, source_rid(7), 8'h00,
-                               {port_bus(7), 8'h00, 16'h1AB1}));
-
-  // Requests into the port's own window without Upstream Forwarding
-  partners[6].send(make_write(6, 6, 4));
-  partners[6].send(make_read(6, 6, 4));
-  settle(20000);
-
-  // Upstream bridge without Bus Master Enable: unclaimed and redirected requests
-  host_cfg_write(0, CFG_COMMAND, CMD_NO_MASTER);
-  set_acs(2, 5'b00100);
-  tlp = tlp_mem_write(UNCLAIMED_MEMORY, pattern(4, 32'h7700_0000), source_rid(4), next_tag(4));
-  partners[4].send(tlp);
-  partners[4].send(tlp_mem_read(UNCLAIMED_MEMORY, 4, source_rid(4), next_tag(4)));
-  partners[2].send(make_write(2, 5, 8));
-  partners[2].send(make_read(2, 5, 4));
-  partners[2].send(make_write(2, 0, 8));
-  settle(20000);
-  for (int bridge = 2; bridge <= 6; bridge += 2) check_err_regs(bridge);
-
-  // Bus Master Enable back, and the same requests reach port 0
-  host_cfg_write(0, CFG_COMMAND, CMD_DEFAULT);
-  partners[4].send(tlp_mem_read(UNCLAIMED_MEMORY, 4, source_rid(4), next_tag(4)));
-  partners[2].send(make_write(2, 5, 8));
-  model_close();
-endtask
+localparam int REVIEW_LINK_TARGET  = 4;
+localparam int REVIEW_READ_LIMIT   = 250;
 
 // ============================================================================
-// Counters and COUNTER_CLEAR
+// Traffic across a link-up
 // ============================================================================
-localparam logic [15:0] AXI_ACKNAK_LIMIT   = 16'h0010;
-localparam logic [15:0] AXI_UPDATEFC_LIMIT = 16'h0018;
-localparam logic [15:0] AXI_COUNTER_CLEAR  = 16'h001C;
-localparam logic [15:0] PORT_TLP_RX        = 16'h0040;
-localparam logic [15:0] PORT_TLP_TX        = 16'h0044;
-localparam logic [15:0] PORT_NAK_TX        = 16'h0054;
-localparam logic [15:0] PORT_STALL_FIRST   = 16'h0060;
-localparam logic [15:0] PORT_WRITE_WAIT    = 16'h0080;
+// Port 0 streams writes, reads and completions to one downstream port while
+// its link falls and returns. A TLP routed near the cycle the port enters
+// DL_Active may be sent or flushed, and the model judges each against the
+// switch's own DL_Active cycle. Those sent keep their order, every flushed one
+// is counted, and every read is answered once.
+task automatic linkup_round(input int target, output int order_errors);
+  int        index_of[string];
+  bit [7:0]  read_tags[$];
+  bit [7:0]  cpl_tag;
+  int        sent;
+  int        mark_target;
+  int        mark_host;
+  int        phase;
+  int        waited;
+  int        after_up;
+  int        down_at;
+  int        max_posted;
+  int        max_other;
+  int        answered;
+  int        urs;
+  int        sent_at[3];
+  int        up_at;
+  int        active_at;
+  longint    round_start;
 
-function automatic logic [15:0] port_register(input int port, input logic [15:0] offset);
-  return AXI_PORT_BASE + 16'(port * 'h100) + offset;
-endfunction
+  round_start  = model_env.cycle;
+  mark_target  = model_env.egress_log[target].size();
+  mark_host    = model_env.egress_log[0].size();
+  down_at      = 100 + $urandom_range(300);
+  sent         = 0;
+  cpl_tag      = 8'h00;
+  phase        = 0;
+  waited       = 0;
+  after_up     = 0;
+  order_errors = 0;
+  sent_at      = '{0, 0, 0};
+  up_at        = -1;
+  active_at    = -1;
 
-task automatic expect_counters_zero(input string step);
-  for (logic [15:0] addr = AXI_COUNTER_FIRST; addr <= AXI_COUNTER_LAST; addr += 4) begin
-    expect_register(addr, 32'h0, $sformatf("internal counter %s", step));
+  // Stream until the port has been active again for a while
+  while (phase < 4 && waited < 20000) begin
+    // Writes carry tag 0, so that every read of the round has a tag of its own.
+    // Writes take the place of reads and completions past their limits, so the
+    // stream runs on until the port has been active for a while and every tag
+    // stays unique.
+    if (partners[0].tx_q.size() < 2) begin
+      int     pick;
+      gsw_tlp tlp;
+      pick = $urandom_range(99);
+      if (pick < 50 || (pick < 85 && read_tags.size() >= REVIEW_READ_LIMIT) ||
+          (pick >= 85 && cpl_tag == 8'hFF)) begin
+        int length;
+        length       = 1 + $urandom_range(31);
+        tlp          = tlp_mem_write(target_address(target, length), pattern(length, payload_seed),
+                                     HOST_RID, 8'h00);
+        payload_seed += 32'h0001_0003;
+        index_of[$sformatf("W%08h", tlp.payload[0])] = sent;
+      end else if (pick < 85) begin
+        tlp = make_read(0, target, 1 + $urandom_range(15));
+        index_of[$sformatf("R%02h", tlp.tag())] = sent;
+        read_tags.push_back(tlp.tag());
+      end else begin
+        tlp = host_completion(target, cpl_tag);
+        index_of[$sformatf("C%02h", cpl_tag)] = sent;
+        cpl_tag++;
+      end
+      partners[0].send(tlp);
+      sent++;
+      sent_at[phase < 2 ? 0 : phase - 1]++;
+    end
+    if (phase == 0 && waited == down_at) begin
+      phys[target].up_delay = 2 + $urandom_range(40);
+      phys[target].link_down(10 + $urandom_range(150));
+      phase = 1;
+    end else if (phase == 1 && !partners[target].active()) begin
+      phase = 2;
+    end else if (phase == 2 && partners[target].link_up && up_at < 0) begin
+      up_at = waited;
+    end else if (phase == 2 && partners[target].active()) begin
+      phase     = 3;
+      active_at = waited;
+    end else if (phase == 3 && ++after_up > 300) begin
+      phase = 4;
+    end
+    waited++;
+    @(posedge clk);
   end
-  for (int port = 0; port < NUM_PORTS; port++) begin
-    for (logic [15:0] offset = PORT_COUNTER_FIRST; offset <= PORT_WRITE_WAIT; offset += 4) begin
-      if (offset > PORT_COUNTER_LAST && offset < PORT_STALL_FIRST) continue;
-      expect_register(port_register(port, offset), 32'h0,
-                      $sformatf("counter of port %0d %s", port, step));
+  if (phase != 4) tb_error($sformatf("port %0d: link not active again after %0d cycles", target,
+                                     waited));
+  settle(40000);
+
+  // Order among the TLPs that were sent
+  max_posted = -1;
+  max_other  = -1;
+  for (int index = mark_target; index < model_env.egress_log[target].size(); index++) begin
+    gsw_model_pkg::gsw_ref_tlp seen;
+    string                     key;
+    int                        at;
+    seen = model_env.egress_log[target][index];
+    if (seen.is_cpl() && seen.completer_id() == HOST_RID) begin
+      key = $sformatf("C%02h", seen.tag());
+    end else if (seen.requester_id() != HOST_RID) begin
+      continue;
+    end else if (seen.is_posted()) begin
+      key = $sformatf("W%08h", first_payload(seen));
+    end else begin
+      key = $sformatf("R%02h", seen.tag());
+    end
+    if (!index_of.exists(key)) continue;
+    at = index_of[key];
+    if (seen.is_posted()) begin
+      if (at < max_posted || at < max_other) begin
+        order_errors++;
+        tb_error($sformatf("port %0d: write %0d of the round sent after a later TLP (%0d, %0d)",
+                           target, at, max_posted, max_other));
+      end
+      max_posted = at;
+    end else if (at > max_other) begin
+      max_other = at;
     end
   end
-endtask
 
-// A clear in mid-traffic and one at rest, then counts of known traffic
-task automatic test_counter_clear();
-  bit [31:0] posted_before;
-
-  bring_up();
-  auto_complete_all(1'b1);
-  keep_received(1'b0);
-  fork
-    reset_load(300, '1);
-    begin
-      wait_cycles(400);
-      axi_write(AXI_COUNTER_CLEAR, 32'h0000_0001);
-    end
-  join
-  settle(20000);
-  axi_write(AXI_COUNTER_CLEAR, 32'h0000_0001);
-  wait_cycles(10);
-  expect_register(AXI_COUNTER_CLEAR, 32'h0, "COUNTER_CLEAR");
-  expect_counters_zero("after a clear at rest");
-
-  // Four writes from every port to the next one
-  for (int count = 0; count < 4; count++) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      partners[port].send(make_write(port, (port + 1) % NUM_PORTS, 1 + $urandom_range(31)));
-    end
-  end
-  settle(20000);
-  wait_cycles(20);
-  for (int port = 0; port < NUM_PORTS; port++) begin
-    expect_register(port_register(port, PORT_TLP_RX), 32'd4, $sformatf("TLP_RX of port %0d", port));
-    expect_register(port_register(port, PORT_TLP_TX), 32'd4, $sformatf("TLP_TX of port %0d", port));
-    expect_register(port_register(port, PORT_NAK_RX), 32'd0, $sformatf("NAK_RX of port %0d", port));
-    expect_register(port_register(port, PORT_NAK_TX), 32'd0, $sformatf("NAK_TX of port %0d", port));
-    expect_register(port_register(port, PORT_REPLAY), 32'd0, $sformatf("REPLAY of port %0d", port));
-  end
-
-  // One bad LCRC into port 2, one out of port 5, and a posted Unsupported Request
-  axi_write(AXI_COUNTER_CLEAR, 32'h0000_0001);
-  axi_read(AXI_INT_P_DROP, posted_before);
-  phys[2].rx_bad_lcrc = 1;
-  partners[2].send(make_write(2, 3, 8));
-  phys[5].tx_bad_lcrc = 1;
-  partners[4].send(make_write(4, 5, 8));
-  partners[6].send(make_write(6, 6, 4));
-  settle(20000);
-  wait_cycles(20);
-  expect_register(port_register(2, PORT_NAK_TX), 32'd1, "NAK_TX of port 2");
-  expect_register(port_register(5, PORT_NAK_RX), 32'd1, "NAK_RX of port 5");
-  expect_register(port_register(5, PORT_REPLAY), 32'd1, "REPLAY of port 5");
-  check_counter(AXI_INT_P_DROP, posted_before, 1, "INT_POSTED_DROP");
-  model_close();
-endtask
-
-// ============================================================================
-// Data link timer limits
-// ============================================================================
-// Ack DLLPs sent on one port and the end of the last TLP received there
-int     timer_port = -1;
-longint timer_rx_end;
-longint timer_ack;
-
-always @(posedge clk) begin
-  if (timer_port >= 0 && rst_n === 1'b1) begin
-    if (phy_rx[timer_port].valid && phy_rx[timer_port].tlp_end) begin
-      timer_rx_end = longint'(cycle);
-      timer_ack    = -1;
-    end
-    if (phy_tx[timer_port].valid && phy_tx_ready[timer_port] && timer_ack < 0) begin
-      for (int slot = 0; slot < DLLP_SLOTS; slot++) begin
-        if (phy_tx[timer_port].dllp_valid[slot] &&
-            phy_tx[timer_port].data[2*slot][31:24] == 8'h00) begin
-          timer_ack = longint'(cycle);
-        end
+  // Every read answered at most once, by the partner or with UR
+  answered = 0;
+  urs      = 0;
+  foreach (read_tags[index]) begin
+    int count;
+    count = 0;
+    for (int entry = mark_host; entry < model_env.egress_log[0].size(); entry++) begin
+      gsw_model_pkg::gsw_ref_tlp seen;
+      seen = model_env.egress_log[0][entry];
+      if (seen.is_cpl() && seen.requester_id() == HOST_RID && seen.tag() == read_tags[index]) begin
+        count++;
+        if (seen.cpl_status() == STATUS_UR) urs++;
       end
     end
+    if (count > 1) tb_error($sformatf("read tag %02h answered %0d times", read_tags[index], count));
+    if (count != 0) answered++;
   end
-end
-
-// Cycles from one TLP received on port 3 to the switch's Ack, under a latency limit
-task automatic ack_delay(input int unsigned limit, output longint delay);
-  axi_write(AXI_ACKNAK_LIMIT, 32'(limit));
-  settle(20000);
-  timer_port = 3;
-  timer_ack  = 0;
-  partners[3].send(make_write(3, 4, 4));
-  repeat (limit + 2000) begin
-    @(posedge clk);
-    if (timer_ack > 0) break;
-  end
-  delay      = (timer_ack > 0) ? timer_ack - timer_rx_end : -1;
-  timer_port = -1;
+  $display("NOTE  port %0d: %0d TLPs streamed (%0d before the link-down, %0d until it was active, %0d after), %0d reads, %0d answered (%0d with UR)",
+           target, sent, sent_at[0], sent_at[1], sent_at[2], read_tags.size(), answered, urs);
+  $display("NOTE  port %0d: link down at cycle %0d of the round, LinkUp back at %0d, active at %0d, in DL_Active inside the switch at cycle %0d",
+           target, down_at, up_at, active_at, model_env.switch_active_cycle[target] - round_start);
 endtask
 
-// Replays of one unacknowledged TLP to port 4 within 1,000 cycles
-task automatic replays_within(input int unsigned limit, output logic [31:0] replays);
-  axi_write(AXI_REPLAY_LIMIT, 32'(limit));
-  settle(20000);
-  axi_write(AXI_COUNTER_CLEAR, 32'h0000_0001);
-  partners[4].mute_acks = 1'b1;
-  partners[3].send(make_write(3, 4, 4));
-  wait_cycles(1000);
-  axi_read(port_register(4, PORT_REPLAY), replays);
-  partners[4].mute_acks = 1'b0;
-  settle(20000);
-endtask
-
-task automatic test_dll_limits();
-  longint      short_delay;
-  longint      long_delay;
-  logic [31:0] short_replays;
-  logic [31:0] long_replays;
+task automatic test_linkup_traffic();
+  localparam int ROUNDS = 4;
+  logic [31:0] posted_before;
+  logic [31:0] cpl_before;
+  logic [31:0] ur_before;
+  int          posted_drops[2];
+  int          posted_cut[2];
+  int          cpl_drops[2];
+  int          cpl_cut[2];
+  int          mark_host;
+  int          order_errors;
+  int          total_order_errors;
+  bit          ok;
 
   bring_up();
+  auto_complete_all(1'b1);
   keep_received(1'b0);
+  partners[0].keep_rx = 1'b0;
 
-  // Byte strobes, and bits 31:16 read as zero
-  axi_write(AXI_ACKNAK_LIMIT, 32'hFFFF_0123, 4'b0011);
-  axi_write(AXI_ACKNAK_LIMIT, 32'hFFFF_45FF, 4'b0010);
-  expect_register(AXI_ACKNAK_LIMIT, 32'h0000_4523, "ACKNAK_LIMIT");
-  axi_write(AXI_REPLAY_LIMIT, 32'hABCD_02EE, 4'b1110);
-  expect_register(AXI_REPLAY_LIMIT, 32'h0000_022C, "REPLAY_LIMIT");
-  axi_write(AXI_UPDATEFC_LIMIT, 32'h1234_00FA, 4'b1101);
-  expect_register(AXI_UPDATEFC_LIMIT, 32'h0000_00FA, "UPDATEFC_LIMIT");
-  axi_write(AXI_ACKNAK_LIMIT, 32'h0000_0064);
-  axi_write(AXI_REPLAY_LIMIT, 32'h0000_012C);
-  axi_write(AXI_UPDATEFC_LIMIT, 32'h0000_00C8);
-
-  // The Ack waits about as much longer as the limit is raised
-  ack_delay(30, short_delay);
-  ack_delay(400, long_delay);
-  $display("NOTE  Ack after %0d cycles with limit 30, %0d with limit 400", short_delay,
-           long_delay);
-  if (short_delay < 0 || long_delay < 0 || short_delay > 150 ||
-      long_delay - short_delay < 300 || long_delay - short_delay > 450) begin
-    tb_error($sformatf("Ack delays %0d and %0d do not follow ACKNAK_LIMIT 30 and 400",
-                       short_delay, long_delay));
-  end
-  axi_write(AXI_ACKNAK_LIMIT, 32'h0000_0064);
-
-  // The replay timer of an unacknowledged TLP follows REPLAY_LIMIT
-  replays_within(150, short_replays);
-  replays_within(900, long_replays);
-  $display("NOTE  %0d replays with limit 150, %0d with limit 900", short_replays, long_replays);
-  if (short_replays < 3 || long_replays > 1) begin
-    tb_error($sformatf("%0d and %0d replays do not follow REPLAY_LIMIT 150 and 900",
-                       short_replays, long_replays));
-  end
-  axi_write(AXI_REPLAY_LIMIT, 32'h0000_012C);
-
-  random_traffic(200, 0);
-  model_close();
-endtask
-
-// ============================================================================
-// Internal completer under held completion credits
-// ============================================================================
-// Port 0 holds back completion credits while the host sends configuration
-// reads back to back and a locked read that no window claims, and port 3 sends
-// unsupported reads, one of them locked. Every completion leaves once the
-// credits return.
-task automatic test_completer_hold();
-  gsw_tlp    tlp;
-  bit [31:0] config_before;
-  bit [31:0] ur_before;
-  int        completions_before;
-
-  partners[0].set_credits(0, CLASS_CPL, 2, 16);
-  bring_up();
-  keep_received(1'b0);
-  axi_read(AXI_INT_CFG_CPL, config_before);
+  axi_read(port_reg(REVIEW_LINK_TARGET, PORT_POSTED_DROP), posted_before);
+  axi_read(port_reg(REVIEW_LINK_TARGET, PORT_CPL_DROP), cpl_before);
   axi_read(AXI_INT_UR_CPL, ur_before);
-  completions_before = count_class(0, CLASS_CPL);
-  partners[0].withhold[0][int'(CLASS_CPL)] = 1'b1;
+  mark_host       = model_env.egress_log[0].size();
+  posted_drops[0] = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_POSTED);
+  posted_cut[0]   = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_POSTED,
+                                              1'b1);
+  cpl_drops[0]    = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_CPL);
+  cpl_cut[0]      = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_CPL,
+                                              1'b1);
 
-  // Configuration reads of every bridge, back to back
-  for (int index = 0; index < 12; index++) begin
-    int bridge;
-    bridge = index % NUM_PORTS;
-    if (bridge == 0) begin
-      tlp = tlp_cfg(1'b0, 1'b0, UPSTREAM_BUS, 5'd0, 3'd0, 'h00, HOST_RID, host_tag++);
-    end else begin
-      tlp = tlp_cfg(1'b0, 1'b1, INTERNAL_BUS, 5'(bridge - 1), 3'd0, 'h00, HOST_RID, host_tag++);
-    end
-    partners[0].send(tlp);
+  total_order_errors = 0;
+  for (int round = 0; round < ROUNDS; round++) begin
+    linkup_round(REVIEW_LINK_TARGET, order_errors);
+    total_order_errors += order_errors;
+    wait_links_active('1, 20000, ok);
+    if (!ok) return;
   end
+  model_close(60000);
 
-  // Locked and plain reads that end as Unsupported Requests
-  tlp = tlp_mem_read(UNCLAIMED_MEMORY, 2, HOST_RID, host_tag++);
-  tlp.hdr[0][28:24] = TYPE_MRDLK;
-  partners[0].send(tlp);
-  tlp = make_read(3, 3, 2);
-  tlp.hdr[0][28:24] = TYPE_MRDLK;
-  partners[3].send(tlp);
-  for (int count = 0; count < 3; count++) partners[3].send(make_read(3, 3, 4));
-  wait_cycles(1500);
-  $display("NOTE  %0d completions sent on port 0 while its credits were held",
-           count_class(0, CLASS_CPL) - completions_before);
-  if (count_class(0, CLASS_CPL) - completions_before > 2) begin
-    tb_error($sformatf("%0d completions sent on port 0 with two completion credits",
-                       count_class(0, CLASS_CPL) - completions_before));
-  end
-
-  partners[0].withhold[0][int'(CLASS_CPL)] = 1'b0;
-  partners[0].release_held(0, CLASS_CPL);
-  model_close();
-  check_counter(AXI_INT_CFG_CPL, config_before, 12, "INT_CFG_CPL");
-  check_counter(AXI_INT_UR_CPL, ur_before, 5, "INT_UR_CPL");
-  partners[0].rx_q.delete();
+  // Flushed TLPs counted at the port, flushed reads completed with UR
+  posted_drops[1] = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_POSTED);
+  posted_cut[1]   = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_POSTED,
+                                              1'b1);
+  cpl_drops[1]    = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_CPL);
+  cpl_cut[1]      = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_CPL,
+                                              1'b1);
+  $display("NOTE  traffic across %0d link-ups, %0d writes and %0d completions dropped, %0d UR completions, %0d order errors",
+           ROUNDS, posted_drops[1] - posted_drops[0], cpl_drops[1] - cpl_drops[0],
+           status_since(0, mark_host, STATUS_UR), total_order_errors);
+  check_counter_rise(port_reg(REVIEW_LINK_TARGET, PORT_POSTED_DROP), posted_before,
+                     posted_drops[1] - posted_drops[0], posted_cut[1] - posted_cut[0],
+                     "POSTED_DROP of the target port");
+  check_counter_rise(port_reg(REVIEW_LINK_TARGET, PORT_CPL_DROP), cpl_before,
+                     cpl_drops[1] - cpl_drops[0], cpl_cut[1] - cpl_cut[0],
+                     "CPL_DROP of the target port");
+  check_counter_rise(AXI_INT_UR_CPL, ur_before, status_since(0, mark_host, STATUS_UR), 0,
+                     "INT_UR_CPL");
 endtask
 
 // ============================================================================
-// Port arbitration weights
+// Settings
 // ============================================================================
-// Ports 1 and 2 both flood port 5 with 256-byte writes. Deliveries 10 to 110
-// at port 5, while both sources are backlogged, give the share of port 1.
-task automatic arbitration_share(input logic [31:0] weights, output real ratio);
-  int first;
-  int from_one;
-  int from_two;
-  axi_write(port_register(5, PORT_ARB), weights);
-  first = model_env.egress_log[5].size();
-  for (int count = 0; count < 150; count++) begin
-    partners[1].send(make_write(1, 5, 64));
-    partners[2].send(make_write(2, 5, 64));
-  end
-  settle(60000);
-  from_one = 0;
-  from_two = 0;
-  for (int index = first + 10; index < first + 110; index++) begin
-    if (model_env.egress_log[5][index].requester_id() == source_rid(1)) from_one++;
-    if (model_env.egress_log[5][index].requester_id() == source_rid(2)) from_two++;
-  end
-  ratio = (from_two == 0) ? 100.0 : real'(from_one) / real'(from_two);
-  $display("NOTE  PORT_ARB %08h: %0d TLPs from port 1, %0d from port 2", weights, from_one,
-           from_two);
-endtask
+localparam int WEAK_HELD_PORT     = 3;
 
-task automatic test_port_arb_weights();
-  real equal_ratio;
-  real weighted_ratio;
+// ============================================================================
+// Transmit start held across a link-down
+// ============================================================================
+// The PHY of port 3 holds ready low from a TLP start it has not taken, drops
+// LinkUp and keeps ready low for a while after LinkUp rises. The start must
+// be withdrawn without a take, a TLP of the old link must never be offered on
+// the new one, and traffic to the port flows again.
+task automatic test_tx_start_held();
+  int unsigned down_cycles[4] = '{12, 40, 150, 400};
+  int unsigned after_up[4]    = '{0, 8, 30, 2};
+  int          waited;
+  bit          ok;
 
   bring_up();
+  auto_complete_all(1'b1);
   keep_received(1'b0);
-  arbitration_share(32'h1111_1111, equal_ratio);
-  arbitration_share(32'h1111_1031, weighted_ratio);
-  if (equal_ratio < 0.75 || equal_ratio > 1.33) begin
-    tb_error($sformatf("ports 1 and 2 share port 5 %0.2f to 1 with equal weights", equal_ratio));
+
+  foreach (down_cycles[round]) begin
+    longint unsigned holds;
+    longint unsigned withdrawn;
+    holds                                 = phys[WEAK_HELD_PORT].ready_holds;
+    withdrawn                             = phys[WEAK_HELD_PORT].tx_withdrawn;
+    phys[WEAK_HELD_PORT].hold_down_cycles = down_cycles[round];
+    phys[WEAK_HELD_PORT].hold_after_up    = after_up[round];
+    phys[WEAK_HELD_PORT].hold_ready_arm   = 1'b1;
+
+    // Stream to the port until a start is held
+    waited = 0;
+    while (phys[WEAK_HELD_PORT].ready_holds == holds && waited < WEAK_STREAM_LIMIT) begin
+      if (partners[0].tx_q.size() < 2) begin
+        partners[0].send(make_write(0, WEAK_HELD_PORT, 1 + $urandom_range(63)));
+      end
+      if (partners[1].tx_q.size() < 2) begin
+        partners[1].send(make_read(1, WEAK_HELD_PORT, 1 + $urandom_range(15)));
+      end
+      @(posedge clk);
+      waited++;
+    end
+    if (phys[WEAK_HELD_PORT].ready_holds == holds) begin
+      phys[WEAK_HELD_PORT].hold_ready_arm = 1'b0;
+      tb_error($sformatf("port %0d: no TLP start held in %0d cycles", WEAK_HELD_PORT, waited));
+      return;
+    end
+
+    // The stream stops, the port returns and the watch runs out
+    waited = 0;
+    while (phys[WEAK_HELD_PORT].hold_busy && waited < WEAK_STREAM_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (phys[WEAK_HELD_PORT].tx_withdrawn == withdrawn) begin
+      tb_error($sformatf("port %0d: held start not withdrawn while LinkUp was low",
+                         WEAK_HELD_PORT));
+    end
+    wait_links_active(8'(1 << WEAK_HELD_PORT), 20000, ok);
+    if (!ok) return;
+    settle(20000);
+    $display("NOTE  port %0d: start held over %0d cycles down and %0d after LinkUp rose",
+             WEAK_HELD_PORT, down_cycles[round], after_up[round]);
   end
-  if (weighted_ratio < 3.0 || weighted_ratio > 5.5) begin
-    tb_error($sformatf("ports 1 and 2 share port 5 %0.2f to 1 with weights 3 and 0, expected 4",
-                       weighted_ratio));
+
+  if (phys[WEAK_HELD_PORT].old_starts_offered != 0) begin
+    tb_error($sformatf("port %0d: %0d held starts offered on the new link", WEAK_HELD_PORT,
+                       phys[WEAK_HELD_PORT].old_starts_offered));
   end
-  axi_write(port_register(5, PORT_ARB), 32'h1111_1111);
-  model_close();
+  random_traffic(200, 20);
+  model_close(60000);
 endtask
 
 // ============================================================================
@@ -800,18 +957,17 @@ endtask
 task automatic gsw_run_reset_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "bcast_fence":        `GSW_TEST(test_bcast_fence())
-    "msg_table":          `GSW_TEST(test_msg_table())
-    "reset_first_access": `GSW_TEST(test_reset_first_access())
-    "sbr_downstream":     `GSW_TEST(test_sbr_downstream())
-    "sbr_upstream":       `GSW_TEST(test_sbr_upstream())
-    "link_disable_traffic": `GSW_TEST(test_link_disable_traffic())
-    "switch_tlp_drops":   `GSW_TEST(test_switch_tlp_drops())
-    "route_corners":      `GSW_TEST(test_route_corners())
-    "counter_clear":      `GSW_TEST(test_counter_clear())
-    "dll_limits":         `GSW_TEST(test_dll_limits())
-    "completer_hold":     `GSW_TEST(test_completer_hold())
-    "port_arb_weights":   `GSW_TEST(test_port_arb_weights())
-    default:              found = 1'b0;
+    "reset_traffic":           `GSW_TEST(test_reset_traffic())
+    "upstream_linkdown":       `GSW_TEST(test_upstream_linkdown())
+    "upstream_linkdown_flight":`GSW_TEST(test_upstream_linkdown_flight())
+    "reset_first_access":      `GSW_TEST(test_reset_first_access())
+    "sbr_downstream":          `GSW_TEST(test_sbr_downstream())
+    "sbr_upstream":            `GSW_TEST(test_sbr_upstream())
+    "link_disable_traffic":    `GSW_TEST(test_link_disable_traffic())
+    "relink_queued":           `GSW_TEST(test_relink_queued())
+    "switch_tlp_drops":        `GSW_TEST(test_switch_tlp_drops())
+    "linkup_traffic":          `GSW_TEST(test_linkup_traffic())
+    "tx_start_held":           `GSW_TEST(test_tx_start_held())
+    default:                   found = 1'b0;
   endcase
 endtask

@@ -1,0 +1,845 @@
+// ============================================================================
+// gsw_tests_config.svh : top-level tests of configuration, routing and management
+// ============================================================================
+
+/* verilator lint_off IMPURE */
+
+// ============================================================================
+// Plan of addresses and IDs
+// ============================================================================
+localparam logic [15:0] AXI_VERSION      = 16'h0004;
+
+localparam logic [15:0] AXI_LINK_SUMMARY = 16'h000C;
+localparam logic [15:0] AXI_INT_CFG_CPL  = 16'h0020;
+
+// ============================================================================
+// Configuration and enumeration
+// ============================================================================
+task automatic test_enum_config();
+  logic [31:0] value;
+  int        offsets[$] = '{'h00, 'h04, 'h08, 'h0C, 'h10, 'h18, 'h1C, 'h20, 'h24, 'h28, 'h2C,
+                            'h34, 'h3C, 'h40, 'h80, 'h84, 'h8C, 'h100, 'h104, 'h110, 'h114,
+                            'h118, 'h11C, 'h120, 'h124, 'h140, 'h1FC, 'h400, 'hFFC};
+
+  bring_up(8'b0000_1001);
+  auto_complete_all(1'b1);
+
+  // Read back every bridge; the completions are checked against the model
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    foreach (offsets[index]) begin
+      host_cfg_read(port, offsets[index], value);
+    end
+  end
+
+  // Byte enables, read-only fields and reserved space
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'd2, 3'd0, CFG_BRIDGE_CTRL, 32'h00FF_00A5, 4'b0001);
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'd2, 3'd0, 'h00, 32'hFFFF_FFFF);
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'd2, 3'd0, 'h200, 32'hFFFF_FFFF);
+  host_cfg_raw(1'b1, 1'b0, UPSTREAM_BUS, 5'd0, 3'd0, 'h0C, 32'hFFFF_FF40, 4'b0011);
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'd4, 3'd0, 'h8C, 32'h1234_5678, 4'b0110);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    host_cfg_raw(1'b0, port != 0, port == 0 ? UPSTREAM_BUS : INTERNAL_BUS, 5'(port - 1), 3'd0,
+                 'h0C, 32'h0);
+    host_cfg_raw(1'b0, port != 0, port == 0 ? UPSTREAM_BUS : INTERNAL_BUS, 5'(port - 1), 3'd0,
+                 CFG_BRIDGE_CTRL, 32'h0, 4'b0101);
+  end
+  host_cfg_read(5, 'h8C, value);
+  host_cfg_read(3, 'h00, value);
+
+  // Absent functions and devices
+  host_cfg_raw(1'b0, 1'b1, INTERNAL_BUS, 5'd7, 3'd0, 'h00, 32'h0);
+  host_cfg_raw(1'b0, 1'b1, INTERNAL_BUS, 5'd1, 3'd1, 'h00, 32'h0);
+  host_cfg_raw(1'b0, 1'b0, UPSTREAM_BUS, 5'd0, 3'd3, 'h00, 32'h0);
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'd9, 3'd0, 'h3C, 32'h0);
+
+  // Below the bridges: converted, forwarded, unclaimed
+  host_cfg_raw(1'b0, 1'b1, port_bus(2), 5'd0, 3'd0, 'h00, 32'h0);
+  host_cfg_raw(1'b1, 1'b1, port_bus(5), 5'd0, 3'd0, 'h10, 32'hCAFE_0000);
+  host_cfg_raw(1'b0, 1'b1, EXTRA_BUS, 5'd0, 3'd0, 'h00, 32'h0);
+  host_cfg_raw(1'b0, 1'b1, 8'h40, 5'd0, 3'd0, 'h00, 32'h0);
+
+  // Configuration requests from below are unsupported
+  for (int port = 1; port < NUM_PORTS; port += 3) begin
+    partners[port].send(tlp_cfg(1'b0, 1'b0, UPSTREAM_BUS, 5'd0, 3'd0, 'h00, source_rid(port),
+                                next_tag(port)));
+    partners[port].send(tlp_cfg(1'b1, 1'b1, INTERNAL_BUS, 5'd1, 3'd0, 'h3C, source_rid(port),
+                                next_tag(port), 32'h1));
+  end
+
+  // Bridge 6 windows closed again: its memory traffic becomes unsupported
+  host_cfg_write(6, CFG_MEM_RANGE, 32'h0000_FFF0);
+  partners[0].send(make_read(0, 6, 4));
+  partners[0].send(make_write(0, 6, 4));
+  partners[0].send(make_read(0, 6, 4, 0, 1'b1));
+  model_close();
+
+  // Every successful configuration completion is counted once
+  axi_read(AXI_INT_CFG_CPL, value);
+  if (value != 32'(model_env.model.config_completions)) begin
+    tb_error($sformatf("INT_CFG_CPL %0d, the model completed %0d", value,
+                       model_env.model.config_completions));
+  end
+endtask
+
+// ============================================================================
+// Memory writes: permutation, many to one, peer to peer
+// ============================================================================
+task automatic test_mem_write();
+  bring_up();
+  keep_received(1'b0);
+
+  // Permutations: every port to (p + k) mod 8
+  for (int shift = 1; shift < NUM_PORTS; shift++) begin
+    for (int burst = 0; burst < 6; burst++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        partners[port].send(make_write(port, (port + shift) % NUM_PORTS, random_length(), 0,
+                                       1'($urandom_range(1))));
+      end
+    end
+    wait_cycles(200);
+  end
+
+  // Many to one: the host and then a downstream port
+  for (int burst = 0; burst < 12; burst++) begin
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      partners[port].send(make_write(port, 0, random_length()));
+    end
+  end
+  for (int burst = 0; burst < 12; burst++) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port != 4) partners[port].send(make_write(port, 4, random_length(), 0, port[0]));
+    end
+  end
+
+  // Peer to peer among the drives
+  for (int count = 0; count < 150; count++) begin
+    int source;
+    int target;
+    source = 1 + $urandom_range(NUM_DS_PORTS - 1);
+    target = 1 + $urandom_range(NUM_DS_PORTS - 2);
+    if (target >= source) target++;
+    partners[source].send(make_write(source, target, random_length(), 0, 1'($urandom_range(1))));
+  end
+  model_close(60000);
+endtask
+
+// ============================================================================
+// Memory reads and completions
+// ============================================================================
+task automatic test_mem_read();
+  int peer;
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  // Seed some memory first so completions carry data written through the switch
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    partners[0].send(make_write(0, port, 32));
+  end
+
+  // Host reads every drive, drives read the host, drives read each other
+  for (int round = 0; round < 10; round++) begin
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      partners[0].send(make_read(0, port, random_length(), 0, round[0]));
+      partners[port].send(make_read(port, 0, random_length(), 0, round[1]));
+      peer = 1 + ((port + round) % NUM_DS_PORTS);
+      if (peer == port) peer = 1 + (port % NUM_DS_PORTS);
+      partners[port].send(make_read(port, peer, random_length()));
+    end
+    wait_cycles(100);
+  end
+
+  // Partial byte enables and single DWs
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    partners[0].send(tlp_mem_read(target_address(port, 1), 1, HOST_RID, next_tag(0), 0,
+                                  4'b0110));
+    partners[0].send(tlp_mem_read(target_address(port, 3), 3, HOST_RID, next_tag(0), 0,
+                                  4'b1000, 4'b0001));
+  end
+  model_close(60000);
+endtask
+
+// ============================================================================
+// Unsupported requests
+// ============================================================================
+task automatic test_unsupported();
+  bit [31:0] ur_before;
+  bit [31:0] ur_after;
+  bit [31:0] drop_before;
+  bit [31:0] drop_after;
+  int        ur_expected;
+  int        drop_expected;
+
+  bring_up();
+  keep_received(1'b0);
+  axi_read(AXI_INT_UR_CPL, ur_before);
+  axi_read(AXI_INT_P_DROP, drop_before);
+  ur_expected   = 0;
+  drop_expected = 0;
+
+  // Host to unclaimed memory
+  partners[0].send(tlp_mem_read(UNCLAIMED_MEMORY, 8, HOST_RID, next_tag(0)));
+  partners[0].send(tlp_mem_read(UNCLAIMED_MEMORY + 64'h10, 1, HOST_RID, next_tag(0), 0, 4'b1100));
+  partners[0].send(tlp_mem_read(UNCLAIMED_MEMORY + 64'h24, 6, HOST_RID, next_tag(0), 0, 4'b1110,
+                                4'b0011));
+  partners[0].send(tlp_mem_write(UNCLAIMED_MEMORY, pattern(8, 32'h5555_0000), HOST_RID,
+                                 next_tag(0)));
+  ur_expected   += 3;
+  drop_expected += 1;
+
+  // Drive to its own window and to the upstream bridge's window
+  partners[3].send(make_read(3, 3, 4));
+  partners[3].send(make_write(3, 3, 4));
+  ur_expected   += 1;
+  drop_expected += 1;
+
+  // I/O and AtomicOp
+  send_raw(0, {FMT_3DW, TYPE_IO, 24'h00_0001}, {HOST_RID, next_tag(0), 8'h0F}, 32'h0000_1000, 0);
+  send_raw(0, {FMT_3DW_DATA, TYPE_IO, 24'h00_0001}, {HOST_RID, next_tag(0), 8'h0F},
+           32'h0000_1000, 1);
+  send_raw(0, {FMT_3DW_DATA, TYPE_FADD, 24'h00_0002}, {HOST_RID, next_tag(0), 8'hFF},
+           port_window(2), 2);
+  send_raw(0, {FMT_3DW_DATA, TYPE_CAS, 24'h00_0004}, {HOST_RID, next_tag(0), 8'hFF},
+           port_window(2), 4);
+  ur_expected += 4;
+  settle(4000);
+
+  // Bus master enable of bridge 6 cleared
+  host_cfg_write(6, CFG_COMMAND, 32'h0000_0002);
+  partners[6].send(make_read(6, 0, 2));
+  partners[6].send(make_write(6, 0, 2));
+  partners[6].send(make_write(6, 2, 2));
+  ur_expected   += 1;
+  drop_expected += 2;
+  settle(4000);
+  wait_partners_idle('1, 4000, idle_reached);
+  host_cfg_write(6, CFG_COMMAND, 32'h0000_0006);
+  partners[6].send(make_write(6, 0, 2));
+
+  // Messages: by ID, local, and broadcast right behind writes to every drive
+  partners[0].send(tlp_message(8'h7F, ROUTE_BY_ID, HOST_RID, 8'h00, {port_bus(2), 24'h0}));
+  partners[0].send(tlp_message(8'h50, ROUTE_LOCAL, HOST_RID));
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    partners[0].send(make_write(0, port, 64));
+  end
+  partners[0].send(tlp_message(8'h19, ROUTE_BCAST, HOST_RID));
+  partners[4].send(tlp_message(8'h7E, ROUTE_TO_RC, source_rid(4)));
+  model_close();
+
+  axi_read(AXI_INT_UR_CPL, ur_after);
+  axi_read(AXI_INT_P_DROP, drop_after);
+  if (ur_after - ur_before != 32'(ur_expected)) begin
+    tb_error($sformatf("INT_UR_CPL rose by %0d, expected %0d", ur_after - ur_before,
+                       ur_expected));
+  end
+  if (drop_after - drop_before != 32'(drop_expected)) begin
+    tb_error($sformatf("INT_POSTED_DROP rose by %0d, expected %0d", drop_after - drop_before,
+                       drop_expected));
+  end
+endtask
+
+// ============================================================================
+// Management interface
+// ============================================================================
+// AXI write into configuration space, told to the model once it has completed
+task automatic axi_cfg_write(input int bridge, input int offset, input logic [31:0] data,
+                             input logic [3:0] strobe);
+  axi_write(cfg_window(bridge, offset), data, strobe);
+  model_env.model.bridges[bridge].write(offset / 4, strobe, data);
+endtask
+
+task automatic test_axi_access();
+  logic [31:0] data;
+  logic [1:0]  resp;
+  bit          ok;
+  int          offsets[12] = '{'h00, 'h04, 'h08, 'h18, 'h20, 'h24, 'h28, 'h2C, 'h34, 'h3C, 'h114,
+                               'h120};
+
+  bring_up();
+
+  // Global registers
+  axi_read(AXI_ID, data);
+  if (data != 32'h4753_5750) tb_error($sformatf("ID %08h", data));
+  axi_read(AXI_VERSION, data);
+  if (data != 32'h0001_0000) tb_error($sformatf("VERSION %08h", data));
+  axi_write(AXI_SCRATCH, 32'hA5A5_5A5A);
+  axi_write(AXI_SCRATCH, 32'h0000_C300, 4'b0010);
+  axi_read(AXI_SCRATCH, data);
+  if (data != 32'hA5A5_C35A) tb_error($sformatf("SCRATCH %08h after a byte write", data));
+  axi_read(AXI_LINK_SUMMARY, data);
+  if (data != 32'h6666_6666) tb_error($sformatf("LINK_SUMMARY %08h with every link active", data));
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    axi_read(AXI_PORT_BASE + 16'(port * 'h100), data);
+    if ((data & 32'h0000_0137) != 32'h0000_0016) begin
+      tb_error($sformatf("PORT_STATUS of port %0d %08h", port, data));
+    end
+  end
+
+  // Unmapped addresses
+  u_axi.read(16'h0400, data, resp, ok);
+  if (!ok || resp != 2'b10 || data != 0) begin
+    tb_error($sformatf("unmapped read: ok %0b resp %0d data %08h", ok, resp, data));
+  end
+  u_axi.write(16'h2000, 32'hFFFF_FFFF, 4'hF, resp, ok);
+  if (!ok || resp != 2'b10) tb_error($sformatf("unmapped write: ok %0b resp %0d", ok, resp));
+
+  // Configuration space through the window agrees with the TLP view
+  for (int bridge = 0; bridge < NUM_PORTS; bridge++) begin
+    foreach (offsets[index]) begin
+      check_cfg_window(bridge, offsets[index]);
+    end
+  end
+  axi_cfg_write(4, 'h3C, 32'h0000_0077, 4'b0001);
+  host_cfg_raw(1'b0, 1'b1, INTERNAL_BUS, 5'd3, 3'd0, 'h3C, 32'h0);
+
+  // An AXI write and a configuration write on one register at every relative cycle.
+  // They take different bytes, so the outcome does not depend on which lands first.
+  for (int delay = 0; delay < 80; delay++) begin
+    bit [7:0] line;
+    line = 8'(delay + 1);
+    fork
+      host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'd4, 3'd0, 'h3C, {24'h0, line}, 4'b0001);
+      begin
+        wait_cycles(delay);
+        axi_cfg_write(5, 'h3C, {14'h0, 2'(delay), 16'h0}, 4'b0100);
+      end
+    join
+    check_cfg_window(5, 'h3C);
+    host_cfg_raw(1'b0, 1'b1, INTERNAL_BUS, 5'd4, 3'd0, 'h3C, 32'h0);
+  end
+
+  // Same bytes, clearly ordered: the later write wins
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'd5, 3'd0, 'h3C, 32'h0000_0011, 4'b0001);
+  axi_cfg_write(5, 'h3C, 32'h0000_0022, 4'b0001);
+  check_cfg_window(5, 'h3C);
+  host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'd5, 3'd0, 'h3C, 32'h0000_0033, 4'b0001);
+  check_cfg_window(5, 'h3C);
+  host_cfg_raw(1'b0, 1'b1, INTERNAL_BUS, 5'd4, 3'd0, 'h3C, 32'h0);
+
+  // A window written through AXI routes like one written by TLP
+  axi_cfg_write(7, 'h20, mem_range(port_window(7), WINDOW_SIZE), 4'hF);
+  partners[0].send(make_write(0, 7, 8));
+  model_close();
+endtask
+
+// ============================================================================
+// Directed corner cases
+// ============================================================================
+// A 512-byte completion on VC1 reaches the host
+task automatic test_vc1_cpl512();
+  bring_up(8'b0000_0101);
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  if (partners[2].init_data[1][int'(CLASS_CPL)] != 32) begin
+    tb_error($sformatf("port 2 advertised %0d VC1 completion data credits, expected 32",
+                       partners[2].init_data[1][int'(CLASS_CPL)]));
+  end
+  partners[0].send(make_write(0, 2, 128, 7));
+  partners[0].send(make_read(0, 2, 128, 7));
+  partners[0].send(make_read(0, 2, 128, 7, 1'b1));
+  partners[2].send(make_read(2, 0, 128, 7));
+  partners[0].send(make_read(0, 2, 128, 0));
+  settle(20000);
+  if (count_class(0, CLASS_CPL) < 2) begin
+    tb_error("the 512-byte VC1 completions did not reach the host");
+  end
+  model_close();
+endtask
+
+// VC1 enabled on ports 0 and 2 while VC0 traffic runs, then used
+task automatic test_vc1_enable_load();
+  bit ok;
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  random_traffic(250, 20);
+  for (int port = 0; port <= 2; port += 2) begin
+    host_cfg_write(port, CFG_VC0_CTRL, {24'h0, ~VC1_TCS});
+    host_cfg_write(port, CFG_VC1_CTRL, {1'b1, 23'h0, VC1_TCS});
+    partners[port].vc1_tc_mask = VC1_TCS;
+    partners[port].vc1_enable  = 1'b1;
+  end
+  random_traffic(150, 20);
+  wait_links_active(8'b0000_0101, 20000, ok);
+  for (int count = 0; count < 40; count++) begin
+    partners[0].send(make_write(0, 2, random_length(), 7));
+    partners[2].send(make_write(2, 0, random_length(), 7));
+    partners[0].send(make_read(0, 2, random_length(), 7));
+  end
+  random_traffic(150, 20);
+  model_close(100000);
+endtask
+
+// ============================================================================
+// Access control
+// ============================================================================
+task automatic test_acs_checks();
+  gsw_tlp tlp;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  // Redirect of a peer-to-peer request and completion to port 0
+  set_acs(2, 5'b00100);
+  set_acs(3, 5'b01000);
+  partners[2].send(make_write(2, 5, 8));
+  partners[2].send(make_read(2, 5, 4));
+  partners[3].send(tlp_completion(source_rid(3), STATUS_SC, source_rid(6), 8'h21, 7'h0, 12'd4,
+                                  '{32'hC0DE_0001}));
+  tlp = tlp_completion(source_rid(3), STATUS_SC, source_rid(6), 8'h22, 7'h0, 12'd4,
+                       '{32'hC0DE_0002});
+  tlp_set_attr(tlp, 1'b1, 1'b0);
+  partners[3].send(tlp);
+
+  // Upstream forwarding of a request to the port's own window
+  set_acs(6, 5'b10000);
+  partners[6].send(make_write(6, 6, 4));
+
+  // Source validation: posted dropped, non-posted aborted, both logged
+  set_acs(4, 5'b00001);
+  tlp = make_write(4, 0, 4);
+  tlp.hdr[1][31:24] = FOREIGN_BUS;
+  partners[4].send(tlp);
+  tlp = make_read(4, 0, 4);
+  tlp.hdr[1][31:24] = FOREIGN_BUS;
+  partners[4].send(tlp);
+  partners[4].send(make_write(4, 0, 4));
+
+  // Translation blocking
+  set_acs(5, 5'b00010);
+  tlp = make_read(5, 0, 4);
+  tlp.hdr[0][11:10] = 2'b01;
+  partners[5].send(tlp);
+  tlp = make_write(5, 1, 4);
+  tlp.hdr[0][11:10] = 2'b10;
+  partners[5].send(tlp);
+  partners[5].send(make_write(5, 1, 4));
+  model_close();
+  for (int bridge = 2; bridge <= 6; bridge++) check_err_regs(bridge);
+
+  // Posted requests that fail a check are counted where posted Unsupported Requests are
+  check_err_counter(AXI_INT_P_DROP, model_env.model.acs_drops[4] + model_env.model.acs_drops[5] +
+                    model_env.model.posted_ur_drops[6], "INT_POSTED_DROP");
+  check_err_counter(AXI_INT_CA_CPL, delivered_with_status(STATUS_CA), "INT_CA_CPL");
+endtask
+
+// ============================================================================
+// ECRC digest round trip
+// ============================================================================
+function automatic gsw_tlp with_digest(input gsw_tlp tlp, input bit [31:0] digest);
+  tlp.hdr[0][15] = 1'b1;
+  tlp.digest     = digest;
+  return tlp;
+endfunction
+
+task automatic test_ecrc_digest();
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  partners[0].send(with_digest(make_write(0, 3, 16), 32'hEC00_0001));
+  partners[0].send(with_digest(make_write(0, 4, 64, 0, 1'b1), 32'hEC00_0002));
+  partners[0].send(with_digest(make_read(0, 2, 8), 32'hEC00_0003));
+  partners[0].send(with_digest(make_read(0, 5, 8, 0, 1'b1), 32'hEC00_0004));
+  partners[5].send(with_digest(make_write(5, 0, 1), 32'hEC00_0005));
+  partners[5].send(with_digest(make_write(5, 1, 128, 0, 1'b1), 32'hEC00_0006));
+  partners[3].send(with_digest(tlp_completion(source_rid(3), STATUS_SC, HOST_RID, 8'h40, 7'h0,
+                                              12'd8, '{32'h1, 32'h2}), 32'hEC00_0007));
+  partners[0].send(with_digest(tlp_cfg(1'b0, 1'b1, port_bus(2), 5'd0, 3'd0, 'h00, HOST_RID,
+                                       next_tag(0)), 32'hEC00_0008));
+  partners[0].send(with_digest(tlp_cfg(1'b1, 1'b1, port_bus(4), 5'd0, 3'd0, 'h10, HOST_RID,
+                                       next_tag(0), 32'h1234_0000), 32'hEC00_0009));
+  model_close();
+endtask
+
+// ============================================================================
+// Settings
+// ============================================================================
+localparam int        CFG_VC0_STATUS  = 'h118;
+localparam int        CFG_VC1_STATUS  = 'h124;
+localparam bit [31:0] VC_PENDING      = 32'h0002_0000;
+
+// Cycles from the partner seeing VC1 ready to the switch having sent its last InitFC2
+localparam int unsigned VC_READY_GAP  = 200;
+
+// ============================================================================
+// VC negotiation pending
+// ============================================================================
+task automatic check_vc_pending(input int port, input int offset, input bit expected,
+                                input string step);
+  bit [31:0] value;
+  host_cfg_read(port, offset, value);
+  if (((value & VC_PENDING) != 0) != expected) begin
+    tb_error($sformatf("%s: VC status %03h of bridge %0d reads %08h, pending expected %0b",
+                       step, offset, port, value, expected));
+  end
+endtask
+
+// Pending bits after bring-up, and after VC1 is enabled and initialized on two ports
+task automatic test_vc_negotiation();
+  bit                   ok;
+  bit [NUM_PORTS-1:0]   vc1_ports;
+  vc1_ports = 8'b0000_1001;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    check_vc_pending(port, CFG_VC0_STATUS, 1'b0, "VC0 initialized");
+    check_vc_pending(port, CFG_VC1_STATUS, 1'b0, "VC1 disabled");
+  end
+
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    if (vc1_ports[port]) begin
+      host_cfg_write(port, CFG_VC0_CTRL, {24'h0, ~VC1_TCS});
+      host_cfg_write(port, CFG_VC1_CTRL, {1'b1, 23'h0, VC1_TCS});
+      partners[port].vc1_tc_mask = VC1_TCS;
+      partners[port].vc1_enable  = 1'b1;
+    end
+  end
+  wait_links_active(vc1_ports, 20000, ok);
+  wait_cycles(VC_READY_GAP);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    check_vc_pending(port, CFG_VC0_STATUS, 1'b0, "VC1 enabled");
+    check_vc_pending(port, CFG_VC1_STATUS, 1'b0,
+                     vc1_ports[port] ? "VC1 initialized" : "VC1 disabled");
+  end
+
+  // Traffic on VC1 between the two ports shows the channel is in use
+  for (int count = 0; count < 8; count++) begin
+    partners[0].send(make_write(0, 3, random_length(), 7));
+    partners[3].send(make_write(3, 0, random_length(), 7));
+  end
+  model_close(100000);
+endtask
+
+// ============================================================================
+// TC to VC mapping
+// ============================================================================
+// VC1 carries TC7 between ports 0 and 2, and every other TC stays on VC0
+task automatic test_vc_tc_map();
+  bit                 ok;
+  bit [NUM_PORTS-1:0] vc1_ports;
+  vc1_ports = 8'b0000_0101;
+
+  bring_up(vc1_ports);
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  wait_links_active(vc1_ports, 20000, ok);
+
+  for (int round = 0; round < 4; round++) begin
+    for (int tc = 0; tc < 8; tc++) begin
+      partners[0].send(make_write(0, 2, random_length(), tc));
+      partners[2].send(make_write(2, 0, random_length(), tc));
+      partners[0].send(make_read(0, 2, random_length(), tc));
+      partners[5].send(make_write(5, 2, random_length(), tc));
+    end
+    wait_cycles(500);
+  end
+  model_close(100000);
+endtask
+
+// ============================================================================
+// ACS control
+// ============================================================================
+localparam int CFG_SEC_STATUS = 'h1C;
+
+// Clearing Secondary Status leaves ACS Control of every downstream bridge as it was
+task automatic test_acs_ctl_writes();
+  bit [31:0] value;
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    host_cfg_raw(1'b1, 1'b1, INTERNAL_BUS, 5'(port - 1), 3'd0, CFG_SEC_STATUS, 32'h001F_0000,
+                 4'b1100);
+    host_cfg_read(port, CFG_ACS_CTL, value);
+  end
+
+  for (int count = 0; count < 8; count++) begin
+    partners[2].send(make_write(2, 5, random_length()));
+    partners[5].send(make_read(5, 2, random_length()));
+  end
+  model_close(100000);
+endtask
+
+// ============================================================================
+// ACS redirect of requests and completions together
+// ============================================================================
+// Bridge 2 redirects both. Peer requests and completions without Relaxed
+// Ordering go to port 0; a completion with Relaxed Ordering and traffic to
+// port 0 keep their routes. With the controls cleared, peer traffic is direct.
+task automatic test_acs_redirect_both();
+  gsw_tlp tlp;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  set_acs(2, 5'b01100);
+  check_cfg_window(2, CFG_ACS_CTL);
+
+  for (int round = 0; round < 2; round++) begin
+    partners[2].send(make_write(2, 5, 8));
+    partners[2].send(make_read(2, 6, 4));
+    partners[2].send(make_write(2, 0, 4));
+    partners[2].send(tlp_completion(source_rid(2), STATUS_SC, source_rid(6), 8'h30 + 8'(round),
+                                    7'h0, 12'd4, '{32'hC0DE_0031}));
+    tlp = tlp_completion(source_rid(2), STATUS_SC, source_rid(4), 8'h40 + 8'(round), 7'h0,
+                         12'd4, '{32'hC0DE_0041});
+    tlp_set_attr(tlp, 1'b1, 1'b0);
+    partners[2].send(tlp);
+    partners[5].send(make_write(5, 2, 4));
+    settle(20000);
+    if (round == 0) set_acs(2, 5'b00000);
+  end
+  model_close();
+  check_err_regs(2);
+endtask
+
+// ============================================================================
+// AXI responses held by the manager
+// ============================================================================
+// The manager delays BREADY and RREADY. Held responses must stay stable (the
+// AXI model checks it), and every read returns what was written.
+task automatic test_axi_stall();
+  logic [31:0] value;
+  logic [1:0]  resp;
+  bit          ok;
+
+  bring_up();
+  u_axi.set_delays(6);
+  for (int index = 0; index < 24; index++) begin
+    axi_write(AXI_SCRATCH, 32'h5A00_0000 + 32'(index * 'h0101));
+    axi_read(AXI_SCRATCH, value);
+    if (value != 32'h5A00_0000 + 32'(index * 'h0101)) begin
+      tb_error($sformatf("SCRATCH reads %08h after writing %08h", value,
+                         32'h5A00_0000 + 32'(index * 'h0101)));
+    end
+    check_cfg_window(index % NUM_PORTS, CFG_BUS);
+  end
+
+  // Unmapped address: SLVERR, read data zero
+  u_axi.write(16'h0FF0, 32'hFFFF_FFFF, 4'hF, resp, ok);
+  if (resp != 2'b10) tb_error($sformatf("write to an unmapped address gave response %0d", resp));
+  u_axi.read(16'h0FF0, value, resp, ok);
+  if (resp != 2'b10 || value != 32'h0) begin
+    tb_error($sformatf("read of an unmapped address gave response %0d, data %08h", resp, value));
+  end
+  u_axi.set_delays(0);
+  model_close();
+endtask
+
+// ============================================================================
+// Routing corners
+// ============================================================================
+// Completions and ID-routed messages for the internal bus and for a port's own
+// bus range, and memory requests that lose their way to port 0 because the
+// upstream bridge's Bus Master Enable is clear or would leave by their own port
+task automatic test_route_corners();
+  localparam bit [7:0] CODE_VENDOR_0 = 8'h7E;
+  gsw_tlp tlp;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  // Completion and message for the internal bus, from below
+  partners[3].send(tlp_completion(source_rid(3), STATUS_SC, {INTERNAL_BUS, 8'h08}, 8'h31,
+                                  7'h0, 12'd4, '{32'hC0DE_0003}));
+  partners[3].send(tlp_message(CODE_VENDOR_0, ROUTE_BY_ID, source_rid(3), 8'h00,
+                               {INTERNAL_BUS, 8'h08, 16'h1AB0}));
+
+  // ID-routed messages into the port's own range, without and with Upstream Forwarding
+  partners[7].send(tlp_message(CODE_VENDOR_0, ROUTE_BY_ID, source_rid(7), 8'h00,
+                               {EXTRA_BUS, 8'h00, 16'h1AB0}));
+  partners[7].send(tlp_message(CODE_VENDOR_0, ROUTE_BY_ID, source_rid(7), 8'h00,
+                               {port_bus(7), 8'h00, 16'h1AB0}));
+  wait_partners_idle('1, 4000, idle_reached);
+  set_acs(7, 5'b10000);
+  partners[7].send(tlp_message(CODE_VENDOR_0, ROUTE_BY_ID, source_rid(7), 8'h00,
+                               {EXTRA_BUS, 8'h00, 16'h1AB1}));
+  partners[7].send(tlp_message(CODE_VENDOR_0, ROUTE_BY_ID, source_rid(7), 8'h00,
+                               {port_bus(7), 8'h00, 16'h1AB1}));
+
+  // Requests into the port's own window without Upstream Forwarding
+  partners[6].send(make_write(6, 6, 4));
+  partners[6].send(make_read(6, 6, 4));
+  settle(20000);
+
+  // Upstream bridge without Bus Master Enable: unclaimed and redirected requests
+  host_cfg_write(0, CFG_COMMAND, CMD_NO_MASTER);
+  set_acs(2, 5'b00100);
+  tlp = tlp_mem_write(UNCLAIMED_MEMORY, pattern(4, 32'h7700_0000), source_rid(4), next_tag(4));
+  partners[4].send(tlp);
+  partners[4].send(tlp_mem_read(UNCLAIMED_MEMORY, 4, source_rid(4), next_tag(4)));
+  partners[2].send(make_write(2, 5, 8));
+  partners[2].send(make_read(2, 5, 4));
+  partners[2].send(make_write(2, 0, 8));
+  settle(20000);
+  for (int bridge = 2; bridge <= 6; bridge += 2) check_err_regs(bridge);
+
+  // Bus Master Enable back, and the same requests reach port 0
+  host_cfg_write(0, CFG_COMMAND, CMD_DEFAULT);
+  partners[4].send(tlp_mem_read(UNCLAIMED_MEMORY, 4, source_rid(4), next_tag(4)));
+  partners[2].send(make_write(2, 5, 8));
+  model_close();
+endtask
+
+// ============================================================================
+// Counters and COUNTER_CLEAR
+// ============================================================================
+localparam logic [15:0] PORT_NAK_TX        = 16'h0054;
+
+localparam logic [15:0] PORT_WRITE_WAIT    = 16'h0080;
+
+task automatic expect_counters_zero(input string step);
+  for (logic [15:0] addr = AXI_COUNTER_FIRST; addr <= AXI_COUNTER_LAST; addr += 4) begin
+    expect_register(addr, 32'h0, $sformatf("internal counter %s", step));
+  end
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    for (logic [15:0] offset = PORT_COUNTER_FIRST; offset <= PORT_WRITE_WAIT; offset += 4) begin
+      if (offset > PORT_COUNTER_LAST && offset < PORT_STALL_FIRST) continue;
+      expect_register(port_register(port, offset), 32'h0,
+                      $sformatf("counter of port %0d %s", port, step));
+    end
+  end
+endtask
+
+// A clear in mid-traffic and one at rest, then counts of known traffic
+task automatic test_counter_clear();
+  bit [31:0] posted_before;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  fork
+    reset_load(300, '1);
+    begin
+      wait_cycles(400);
+      axi_write(AXI_COUNTER_CLEAR, 32'h0000_0001);
+    end
+  join
+  settle(20000);
+  axi_write(AXI_COUNTER_CLEAR, 32'h0000_0001);
+  wait_cycles(10);
+  expect_register(AXI_COUNTER_CLEAR, 32'h0, "COUNTER_CLEAR");
+  expect_counters_zero("after a clear at rest");
+
+  // Four writes from every port to the next one
+  for (int count = 0; count < 4; count++) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      partners[port].send(make_write(port, (port + 1) % NUM_PORTS, 1 + $urandom_range(31)));
+    end
+  end
+  settle(20000);
+  wait_cycles(20);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    expect_register(port_register(port, PORT_TLP_RX), 32'd4, $sformatf("TLP_RX of port %0d", port));
+    expect_register(port_register(port, PORT_TLP_TX), 32'd4, $sformatf("TLP_TX of port %0d", port));
+    expect_register(port_register(port, PORT_NAK_RX), 32'd0, $sformatf("NAK_RX of port %0d", port));
+    expect_register(port_register(port, PORT_NAK_TX), 32'd0, $sformatf("NAK_TX of port %0d", port));
+    expect_register(port_register(port, PORT_REPLAY), 32'd0, $sformatf("REPLAY of port %0d", port));
+  end
+
+  // One bad LCRC into port 2, one out of port 5, and a posted Unsupported Request
+  axi_write(AXI_COUNTER_CLEAR, 32'h0000_0001);
+  axi_read(AXI_INT_P_DROP, posted_before);
+  phys[2].rx_bad_lcrc = 1;
+  partners[2].send(make_write(2, 3, 8));
+  phys[5].tx_bad_lcrc = 1;
+  partners[4].send(make_write(4, 5, 8));
+  partners[6].send(make_write(6, 6, 4));
+  settle(20000);
+  wait_cycles(20);
+  expect_register(port_register(2, PORT_NAK_TX), 32'd1, "NAK_TX of port 2");
+  expect_register(port_register(5, PORT_NAK_RX), 32'd1, "NAK_RX of port 5");
+  expect_register(port_register(5, PORT_REPLAY), 32'd1, "REPLAY of port 5");
+  check_counter(AXI_INT_P_DROP, posted_before, 1, "INT_POSTED_DROP");
+  model_close();
+endtask
+
+// ============================================================================
+// Internal completer under held completion credits
+// ============================================================================
+// Port 0 holds back completion credits while the host sends configuration
+// reads back to back and a locked read that no window claims, and port 3 sends
+// unsupported reads, one of them locked. Every completion leaves once the
+// credits return.
+task automatic test_completer_hold();
+  gsw_tlp    tlp;
+  bit [31:0] config_before;
+  bit [31:0] ur_before;
+  int        completions_before;
+
+  partners[0].set_credits(0, CLASS_CPL, 2, 16);
+  bring_up();
+  keep_received(1'b0);
+  axi_read(AXI_INT_CFG_CPL, config_before);
+  axi_read(AXI_INT_UR_CPL, ur_before);
+  completions_before = count_class(0, CLASS_CPL);
+  partners[0].withhold[0][int'(CLASS_CPL)] = 1'b1;
+
+  // Configuration reads of every bridge, back to back
+  for (int index = 0; index < 12; index++) begin
+    int bridge;
+    bridge = index % NUM_PORTS;
+    if (bridge == 0) begin
+      tlp = tlp_cfg(1'b0, 1'b0, UPSTREAM_BUS, 5'd0, 3'd0, 'h00, HOST_RID, host_tag++);
+    end else begin
+      tlp = tlp_cfg(1'b0, 1'b1, INTERNAL_BUS, 5'(bridge - 1), 3'd0, 'h00, HOST_RID, host_tag++);
+    end
+    partners[0].send(tlp);
+  end
+
+  // Locked and plain reads that end as Unsupported Requests
+  tlp = tlp_mem_read(UNCLAIMED_MEMORY, 2, HOST_RID, host_tag++);
+  tlp.hdr[0][28:24] = TYPE_MRDLK;
+  partners[0].send(tlp);
+  tlp = make_read(3, 3, 2);
+  tlp.hdr[0][28:24] = TYPE_MRDLK;
+  partners[3].send(tlp);
+  for (int count = 0; count < 3; count++) partners[3].send(make_read(3, 3, 4));
+  wait_cycles(1500);
+  $display("NOTE  %0d completions sent on port 0 while its credits were held",
+           count_class(0, CLASS_CPL) - completions_before);
+  if (count_class(0, CLASS_CPL) - completions_before > 2) begin
+    tb_error($sformatf("%0d completions sent on port 0 with two completion credits",
+                       count_class(0, CLASS_CPL) - completions_before));
+  end
+
+  partners[0].withhold[0][int'(CLASS_CPL)] = 1'b0;
+  partners[0].release_held(0, CLASS_CPL);
+  model_close();
+  check_counter(AXI_INT_CFG_CPL, config_before, 12, "INT_CFG_CPL");
+  check_counter(AXI_INT_UR_CPL, ur_before, 5, "INT_UR_CPL");
+  partners[0].rx_q.delete();
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+task automatic gsw_run_config_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "enum_config":      `GSW_TEST(test_enum_config())
+    "mem_write":        `GSW_TEST(test_mem_write())
+    "mem_read":         `GSW_TEST(test_mem_read())
+    "unsupported":      `GSW_TEST(test_unsupported())
+    "axi_access":       `GSW_TEST(test_axi_access())
+    "vc1_cpl512":       `GSW_TEST(test_vc1_cpl512())
+    "vc1_enable_load":  `GSW_TEST(test_vc1_enable_load())
+    "acs_checks":       `GSW_TEST(test_acs_checks())
+    "ecrc_digest":      `GSW_TEST(test_ecrc_digest())
+    "vc_negotiation":   `GSW_TEST(test_vc_negotiation())
+    "vc_tc_map":        `GSW_TEST(test_vc_tc_map())
+    "acs_ctl_writes":   `GSW_TEST(test_acs_ctl_writes())
+    "route_corners":    `GSW_TEST(test_route_corners())
+    "counter_clear":    `GSW_TEST(test_counter_clear())
+    "completer_hold":   `GSW_TEST(test_completer_hold())
+    "acs_redirect_both":`GSW_TEST(test_acs_redirect_both())
+    "axi_stall":        `GSW_TEST(test_axi_stall())
+    default:            found = 1'b0;
+  endcase
+endtask

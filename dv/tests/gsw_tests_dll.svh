@@ -1,0 +1,320 @@
+// ============================================================================
+// gsw_tests_dll.svh : top-level tests of the data link layer and replay
+// ============================================================================
+
+/* verilator lint_off IMPURE */
+
+// ============================================================================
+// Link errors
+// ============================================================================
+task automatic test_lcrc_replay();
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    phys[port].rx_bad_lcrc       = 3;
+    phys[port].tx_bad_lcrc       = 3;
+    phys[port].rx_lcrc_per_mille = 10;
+    phys[port].tx_lcrc_per_mille = 10;
+    phys[port].rx_bad_dllp       = 4;
+    phys[port].tx_bad_dllp       = 4;
+    phys[port].rx_nullify        = 2;
+  end
+  random_traffic(1200, 25);
+
+  // A bad write followed at once by a read from the same drive
+  phys[4].rx_bad_lcrc = 1;
+  partners[4].send(make_write(4, 0, 16));
+  partners[4].send(make_read(4, 0, 4));
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    phys[port].rx_lcrc_per_mille = 0;
+    phys[port].tx_lcrc_per_mille = 0;
+  end
+  model_close(100000);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    if (phys[port].injected_rx_lcrc == 0 || phys[port].injected_tx_lcrc == 0) begin
+      tb_error($sformatf("port %0d: no LCRC error injected (rx %0d, tx %0d)", port,
+                         phys[port].injected_rx_lcrc, phys[port].injected_tx_lcrc));
+    end
+  end
+endtask
+
+// ============================================================================
+// Directed corner cases
+// ============================================================================
+// The permutation load with every partner acknowledging 1 us late
+task automatic test_replay_window();
+  real worst;
+  int  worst_port;
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    partners[port].ack_latency = 450;
+  end
+  bring_up();
+  keep_received(1'b0);
+  partners[0].keep_rx   = 1'b0;
+  model_env.keep_egress = 1'b0;
+  permutation_load(3000);
+  model_env.clear_figures();
+  model_env.measuring = 1'b1;
+  permutation_load(10000);
+  model_env.measuring = 1'b0;
+  worst = worst_utilisation(worst_port);
+  $display("FIGURE: throughput with a 1 us Ack delay %.2f%% of offered beats (worst port %0d, target 97%%)",
+           worst * 100.0, worst_port);
+  if (worst < 0.97) begin
+    tb_error($sformatf("port %0d carried TLP bytes on %.2f%% of offered beats with late Acks",
+                       worst_port, worst * 100.0));
+  end
+  model_close(60000);
+endtask
+
+// ============================================================================
+// Replay on the timer while the partner holds its Nak
+// ============================================================================
+// One write from port 0 to port 5 with its first transmissions on port 5 corrupted.
+// After the second bad copy the partner sends no further Nak, so only the replay
+// timer recovers the TLP.
+task automatic replay_nak_held_case(input int corruptions);
+  logic [31:0]     nak_rx_start;
+  logic [31:0]     replay_start;
+  logic [31:0]     nak_rx_now;
+  logic [31:0]     replay_now;
+  logic [31:0]     cor_status;
+  longint unsigned naks_start;
+  longint unsigned bad_start;
+  int              received_start;
+  int              timer_start;
+  int              nak_replays_start;
+  bit              timeout_expected;
+
+  timeout_expected = corruptions > 1;
+  clear_err_status(5);
+  axi_read(port_reg(5, PORT_NAK_RX), nak_rx_start);
+  axi_read(port_reg(5, PORT_REPLAY), replay_start);
+  naks_start        = partners[5].naks_sent;
+  bad_start         = partners[5].rx_bad_lcrc;
+  received_start    = partners[5].rx_q.size();
+  timer_start       = model_env.timer_replays[5];
+  nak_replays_start = model_env.nak_replays[5];
+
+  for (int copy = 0; copy < corruptions; copy++) begin
+    phys[5].tx_lcrc_pick.push_back(phys[5].tx_tlps + longint'(copy));
+  end
+  partners[0].send(make_write(0, 5, 8));
+  model_close();
+  settle_errors();
+
+  // Link behaviour
+  if (partners[5].naks_sent - naks_start != 1) begin
+    tb_error($sformatf("%0d corruptions: partner sent %0d Naks, expected 1", corruptions,
+                       partners[5].naks_sent - naks_start));
+  end
+  if (partners[5].rx_bad_lcrc - bad_start != longint'(corruptions)) begin
+    tb_error($sformatf("%0d corruptions: partner saw %0d bad TLPs", corruptions,
+                       partners[5].rx_bad_lcrc - bad_start));
+  end
+  if (partners[5].rx_q.size() - received_start != 1) begin
+    tb_error($sformatf("%0d corruptions: write delivered %0d times", corruptions,
+                       partners[5].rx_q.size() - received_start));
+  end
+  if (model_env.nak_replays[5] - nak_replays_start != 1 ||
+      model_env.timer_replays[5] - timer_start != corruptions - 1) begin
+    tb_error($sformatf("%0d corruptions: %0d replays on a Nak and %0d on the timer", corruptions,
+                       model_env.nak_replays[5] - nak_replays_start,
+                       model_env.timer_replays[5] - timer_start));
+  end
+
+  // Counters and AER status
+  axi_read(port_reg(5, PORT_NAK_RX), nak_rx_now);
+  axi_read(port_reg(5, PORT_REPLAY), replay_now);
+  if (nak_rx_now - nak_rx_start != 1) begin
+    tb_error($sformatf("%0d corruptions: NAK_RX rose by %0d, expected 1", corruptions,
+                       nak_rx_now - nak_rx_start));
+  end
+  if (replay_now - replay_start != 32'(corruptions)) begin
+    tb_error($sformatf("%0d corruptions: REPLAY rose by %0d, expected %0d", corruptions,
+                       replay_now - replay_start, corruptions));
+  end
+  axi_read(cfg_window(5, CFG_AER_COR_STS), cor_status);
+  if (cor_status[gsw_model_pkg::COR_REPLAY_TIMEOUT] != timeout_expected) begin
+    tb_error($sformatf("%0d corruptions: Correctable Error Status %08h", corruptions,
+                       cor_status));
+  end
+  check_err_regs(5);
+endtask
+
+task automatic test_replay_timeout_nak_held();
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b1);
+  replay_nak_held_case(2);
+  replay_nak_held_case(1);
+endtask
+
+// ============================================================================
+// Receive framing violations
+// ============================================================================
+// A DLLP slot marked on the lanes of a TLP from port 2, and a TLP from port 4
+// that starts inside an open one, with a second TLP right behind it. Each sets
+// Receiver Error at its bridge and the second is a Bad TLP. The TLP from port 2
+// is delivered intact, and those from port 4 once the partner sends them again.
+task automatic check_receiver_error(input int bridge);
+  logic [31:0] value;
+  axi_read(cfg_window(bridge, CFG_AER_COR_STS), value);
+  if (!value[0]) tb_error($sformatf("bridge %0d: Receiver Error not set (%08h)", bridge, value));
+  check_err_regs(bridge);
+endtask
+
+task automatic test_rx_framing();
+  logic [31:0]     value;
+  longint unsigned naks_before;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  phys[2].rx_clash = 1;
+  partners[2].send(make_write(2, 0, 64));
+  settle_errors();
+  check_receiver_error(2);
+
+  // The TLP started inside the nested one is ignored, so the one right behind
+  // it is later than NEXT_RCV_SEQ and is a Bad TLP. The partner sends both
+  // again after the Nak.
+  naks_before       = partners[4].naks_rcvd;
+  phys[4].rx_nested = 1;
+  wait_cycles(20);
+  partners[4].send(make_write(4, 0, 32));
+  partners[4].send(make_write(4, 0, 16));
+  settle_errors();
+  check_receiver_error(4);
+  axi_read(cfg_window(4, CFG_AER_COR_STS), value);
+  if (!value[6]) tb_error($sformatf("bridge 4: Bad TLP not set (%08h)", value));
+  if (phys[2].injected_rx_clash != 1 || phys[4].injected_rx_nested != 1) begin
+    tb_error($sformatf("%0d slot clashes and %0d nested starts injected, expected one each",
+                       phys[2].injected_rx_clash, phys[4].injected_rx_nested));
+  end
+  if (partners[4].naks_rcvd == naks_before) tb_error("port 4: no Nak for the sequence gap");
+  model_close();
+endtask
+
+// ============================================================================
+// Counters and COUNTER_CLEAR
+// ============================================================================
+localparam logic [15:0] AXI_ACKNAK_LIMIT   = 16'h0010;
+localparam logic [15:0] AXI_UPDATEFC_LIMIT = 16'h0018;
+
+// ============================================================================
+// Data link timer limits
+// ============================================================================
+// Ack DLLPs sent on one port and the end of the last TLP received there
+int     timer_port = -1;
+longint timer_rx_end;
+longint timer_ack;
+
+always @(posedge clk) begin
+  if (timer_port >= 0 && rst_n === 1'b1) begin
+    if (phy_rx[timer_port].valid && phy_rx[timer_port].tlp_end) begin
+      timer_rx_end = longint'(cycle);
+      timer_ack    = -1;
+    end
+    if (phy_tx[timer_port].valid && phy_tx_ready[timer_port] && timer_ack < 0) begin
+      for (int slot = 0; slot < DLLP_SLOTS; slot++) begin
+        if (phy_tx[timer_port].dllp_valid[slot] &&
+            phy_tx[timer_port].data[2*slot][31:24] == 8'h00) begin
+          timer_ack = longint'(cycle);
+        end
+      end
+    end
+  end
+end
+
+// Cycles from one TLP received on port 3 to the switch's Ack, under a latency limit
+task automatic ack_delay(input int unsigned limit, output longint delay);
+  axi_write(AXI_ACKNAK_LIMIT, 32'(limit));
+  settle(20000);
+  timer_port = 3;
+  timer_ack  = 0;
+  partners[3].send(make_write(3, 4, 4));
+  repeat (limit + 2000) begin
+    @(posedge clk);
+    if (timer_ack > 0) break;
+  end
+  delay      = (timer_ack > 0) ? timer_ack - timer_rx_end : -1;
+  timer_port = -1;
+endtask
+
+// Replays of one unacknowledged TLP to port 4 within 1,000 cycles
+task automatic replays_within(input int unsigned limit, output logic [31:0] replays);
+  axi_write(AXI_REPLAY_LIMIT, 32'(limit));
+  settle(20000);
+  axi_write(AXI_COUNTER_CLEAR, 32'h0000_0001);
+  partners[4].mute_acks = 1'b1;
+  partners[3].send(make_write(3, 4, 4));
+  wait_cycles(1000);
+  axi_read(port_register(4, PORT_REPLAY), replays);
+  partners[4].mute_acks = 1'b0;
+  settle(20000);
+endtask
+
+task automatic test_dll_limits();
+  longint      short_delay;
+  longint      long_delay;
+  logic [31:0] short_replays;
+  logic [31:0] long_replays;
+
+  bring_up();
+  keep_received(1'b0);
+
+  // Byte strobes, and bits 31:16 read as zero
+  axi_write(AXI_ACKNAK_LIMIT, 32'hFFFF_0123, 4'b0011);
+  axi_write(AXI_ACKNAK_LIMIT, 32'hFFFF_45FF, 4'b0010);
+  expect_register(AXI_ACKNAK_LIMIT, 32'h0000_4523, "ACKNAK_LIMIT");
+  axi_write(AXI_REPLAY_LIMIT, 32'hABCD_02EE, 4'b1110);
+  expect_register(AXI_REPLAY_LIMIT, 32'h0000_022C, "REPLAY_LIMIT");
+  axi_write(AXI_UPDATEFC_LIMIT, 32'h1234_00FA, 4'b1101);
+  expect_register(AXI_UPDATEFC_LIMIT, 32'h0000_00FA, "UPDATEFC_LIMIT");
+  axi_write(AXI_ACKNAK_LIMIT, 32'h0000_0064);
+  axi_write(AXI_REPLAY_LIMIT, 32'h0000_012C);
+  axi_write(AXI_UPDATEFC_LIMIT, 32'h0000_00C8);
+
+  // The Ack waits about as much longer as the limit is raised
+  ack_delay(30, short_delay);
+  ack_delay(400, long_delay);
+  $display("NOTE  Ack after %0d cycles with limit 30, %0d with limit 400", short_delay,
+           long_delay);
+  if (short_delay < 0 || long_delay < 0 || short_delay > 150 ||
+      long_delay - short_delay < 300 || long_delay - short_delay > 450) begin
+    tb_error($sformatf("Ack delays %0d and %0d do not follow ACKNAK_LIMIT 30 and 400",
+                       short_delay, long_delay));
+  end
+  axi_write(AXI_ACKNAK_LIMIT, 32'h0000_0064);
+
+  // The replay timer of an unacknowledged TLP follows REPLAY_LIMIT
+  replays_within(150, short_replays);
+  replays_within(900, long_replays);
+  $display("NOTE  %0d replays with limit 150, %0d with limit 900", short_replays, long_replays);
+  if (short_replays < 3 || long_replays > 1) begin
+    tb_error($sformatf("%0d and %0d replays do not follow REPLAY_LIMIT 150 and 900",
+                       short_replays, long_replays));
+  end
+  axi_write(AXI_REPLAY_LIMIT, 32'h0000_012C);
+
+  random_traffic(200, 0);
+  model_close();
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+task automatic gsw_run_dll_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "lcrc_replay":            `GSW_TEST(test_lcrc_replay())
+    "replay_window":          `GSW_TEST(test_replay_window())
+    "replay_timeout_nak_held":`GSW_TEST(test_replay_timeout_nak_held())
+    "dll_limits":             `GSW_TEST(test_dll_limits())
+    "rx_framing":             `GSW_TEST(test_rx_framing())
+    default:                  found = 1'b0;
+  endcase
+endtask
