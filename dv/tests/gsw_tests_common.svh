@@ -844,7 +844,7 @@ endfunction
 // ============================================================================
 // Settings
 // ============================================================================
-localparam int WEAK_STREAM_LIMIT  = 20000;
+localparam int PORT_STREAM_LIMIT = 20000;
 
 // Module variables, because a forked process may hold its own copy of a local
-bit weak_streaming;
+bit port_streaming;

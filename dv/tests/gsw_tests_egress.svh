@@ -147,16 +147,16 @@ endtask
 // ============================================================================
 // Settings
 // ============================================================================
-localparam int CLOSE_STREAM_WARMUP  = 2000;
-localparam int CLOSE_STREAM_CYCLES  = 20000;
-localparam int CLOSE_FANOUT_QUIET   = 600;
-localparam int CLOSE_FANOUT_LIMIT   = 20000;
-localparam int CLOSE_FANOUT_DRAIN   = 20000;
+localparam int STREAM_WARMUP = 2000;
+localparam int STREAM_CYCLES = 20000;
+localparam int FANOUT_QUIET  = 600;
+localparam int FANOUT_LIMIT  = 20000;
+localparam int FANOUT_DRAIN  = 20000;
 
 // ============================================================================
 // Helpers
 // ============================================================================
-function automatic real close_ratio(input int port);
+function automatic real beat_ratio(input int port);
   if (model_env.offered_beats[port] == 0) return 0.0;
   return real'(model_env.tlp_beats[port]) / real'(model_env.offered_beats[port]);
 endfunction
@@ -179,8 +179,8 @@ task automatic test_stream_1dw();
   partners[SOURCE].keep_rx = 1'b0;
   model_env.keep_egress    = 1'b0;
 
-  for (int step = 0; step < CLOSE_STREAM_WARMUP + CLOSE_STREAM_CYCLES; step++) begin
-    if (step == CLOSE_STREAM_WARMUP) begin
+  for (int step = 0; step < STREAM_WARMUP + STREAM_CYCLES; step++) begin
+    if (step == STREAM_WARMUP) begin
       model_env.clear_figures();
       model_env.measuring = 1'b1;
       rx_before           = phys[SOURCE].rx_tlps;
@@ -193,16 +193,16 @@ task automatic test_stream_1dw();
   model_env.measuring = 1'b0;
   rx_tlps             = phys[SOURCE].rx_tlps - rx_before;
 
-  ratio = close_ratio(TARGET);
+  ratio = beat_ratio(TARGET);
   $display("NOTE  port %0d: %0d TLPs received from the partner in %0d cycles", SOURCE, rx_tlps,
-           CLOSE_STREAM_CYCLES);
+           STREAM_CYCLES);
   $display("NOTE  port %0d: %0d TLP beats of %0d offered, %0d TLPs", TARGET,
            model_env.tlp_beats[TARGET], model_env.offered_beats[TARGET],
            model_env.tlps_sent[TARGET]);
   $display("FIGURE: one-DW write stream from port %0d to port %0d, %.2f%% of offered beats carry TLP bytes (one TLP every %.2f cycles)",
            SOURCE, TARGET, ratio * 100.0,
            (model_env.tlps_sent[TARGET] == 0) ? 0.0 :
-           real'(CLOSE_STREAM_CYCLES) / real'(model_env.tlps_sent[TARGET]));
+           real'(STREAM_CYCLES) / real'(model_env.tlps_sent[TARGET]));
   model_close(60000);
 endtask
 
@@ -251,7 +251,7 @@ task automatic test_fanout_64b();
   target = 1;
   quiet  = 0;
   waited = 0;
-  while (quiet < CLOSE_FANOUT_QUIET && waited < CLOSE_FANOUT_LIMIT) begin
+  while (quiet < FANOUT_QUIET && waited < FANOUT_LIMIT) begin
     queued_before = partners[0].tx_q.size();
     if (partners[0].tx_q.size() < 4) begin
       partners[0].send(make_write(0, target, 16));
@@ -288,7 +288,7 @@ task automatic test_fanout_64b();
   end
   done_count = 0;
   waited     = 0;
-  while (done_count < NUM_DS_PORTS && waited < CLOSE_FANOUT_DRAIN) begin
+  while (done_count < NUM_DS_PORTS && waited < FANOUT_DRAIN) begin
     if (partners[0].tx_q.size() < 4) begin
       partners[0].send(make_write(0, target, 16));
       target = (target == NUM_PORTS - 1) ? 1 : target + 1;
@@ -310,7 +310,7 @@ task automatic test_fanout_64b();
   end
   model_env.measuring = 1'b0;
   if (done_count < NUM_DS_PORTS) begin
-    tb_error($sformatf("fan-out backlog not drained within %0d cycles", CLOSE_FANOUT_DRAIN));
+    tb_error($sformatf("fan-out backlog not drained within %0d cycles", FANOUT_DRAIN));
   end
 
   // Figures
@@ -333,14 +333,14 @@ endtask
 // ============================================================================
 // Settings
 // ============================================================================
-localparam int WEAK_VC_TARGET     = 5;
-localparam int WEAK_SHORT_SOURCE  = 1;
-localparam int WEAK_SHORT_TARGET  = 4;
+localparam int VC_LEAVE_TARGET = 5;
+localparam int SHORT_SOURCE    = 1;
+localparam int SHORT_TARGET    = 4;
 
 // Cycles for the transmit path to pass on its 16 beats at the PHY rate
-localparam int WEAK_TX_PATH_DRAIN = 40;
+localparam int VC_TX_PATH_DRAIN = 40;
 
-bit weak_vc1_to_target;
+bit vc1_to_target;
 
 // ============================================================================
 // VC1 disabled and enabled again under traffic
@@ -353,10 +353,10 @@ bit weak_vc1_to_target;
 // held, so every TLP is delivered once. The partner of port 5 advertises two
 // VC1 posted headers, so a credit charged twice would stop its VC1 stream, and
 // once VC1 is initialized again the switch must use both.
-task automatic weak_vc_stream();
+task automatic vc_stream();
   int sources[3] = '{0, 1, 2};
   int targets[3] = '{3, 5, 6};
-  while (weak_streaming) begin
+  while (port_streaming) begin
     foreach (sources[index]) begin
       int source;
       int target;
@@ -365,8 +365,8 @@ task automatic weak_vc_stream();
       if (partners[source].tx_q.size() < 3) begin
         target = targets[$urandom_range(2)];
         tc     = $urandom_range(1) ? 7 : 0;
-        if (target == WEAK_VC_TARGET && !weak_vc1_to_target) tc = 0;
-        if (source != 0 && $urandom_range(3) == 0 && !(target == WEAK_VC_TARGET && tc == 7)) begin
+        if (target == VC_LEAVE_TARGET && !vc1_to_target) tc = 0;
+        if (source != 0 && $urandom_range(3) == 0 && !(target == VC_LEAVE_TARGET && tc == 7)) begin
           partners[source].send(make_read(source, target, 1 + $urandom_range(15), tc));
         end else begin
           partners[source].send(make_write(source, target, 1 + $urandom_range(31), tc));
@@ -377,7 +377,7 @@ task automatic weak_vc_stream();
   end
 endtask
 
-function automatic int weak_count_tc(input int port, input int from, input int tc);
+function automatic int count_tc(input int port, input int from, input int tc);
   int count;
   count = 0;
   for (int index = from; index < model_env.egress_log[port].size(); index++) begin
@@ -393,67 +393,67 @@ task automatic test_vc_leave_issue();
   longint      cycle_mark;
   bit          ok;
 
-  partners[WEAK_VC_TARGET].set_credits(1, CLASS_P, 2, 8);
+  partners[VC_LEAVE_TARGET].set_credits(1, CLASS_P, 2, 8);
   bring_up(8'b0110_1111);
   auto_complete_all(1'b1);
   keep_received(1'b0);
 
   // Both VCs to every target
-  weak_streaming     = 1'b1;
-  weak_vc1_to_target = 1'b1;
+  port_streaming = 1'b1;
+  vc1_to_target  = 1'b1;
   fork
-    weak_vc_stream();
+    vc_stream();
   join_none
   wait_cycles(1500);
 
   // VC1 disabled on bridge 5; new TLPs to port 5 use TC0 only. The write has
   // acted when its completion arrives, and TLPs already in the transmit path
   // have left once it has drained.
-  weak_vc1_to_target = 1'b0;
-  host_cfg_write(WEAK_VC_TARGET, CFG_VC1_CTRL, {1'b0, 23'h0, VC1_TCS});
-  wait_cycles(WEAK_TX_PATH_DRAIN);
-  partners[WEAK_VC_TARGET].vc1_enable = 1'b0;
-  partners[WEAK_VC_TARGET].leave_vc(1);
-  $display("NOTE  port %0d: VC1 left at the partner at cycle %0d", WEAK_VC_TARGET, cycle);
-  mark       = model_env.egress_log[WEAK_VC_TARGET].size();
+  vc1_to_target = 1'b0;
+  host_cfg_write(VC_LEAVE_TARGET, CFG_VC1_CTRL, {1'b0, 23'h0, VC1_TCS});
+  wait_cycles(VC_TX_PATH_DRAIN);
+  partners[VC_LEAVE_TARGET].vc1_enable = 1'b0;
+  partners[VC_LEAVE_TARGET].leave_vc(1);
+  $display("NOTE  port %0d: VC1 left at the partner at cycle %0d", VC_LEAVE_TARGET, cycle);
+  mark       = model_env.egress_log[VC_LEAVE_TARGET].size();
   cycle_mark = cycle;
   wait_cycles(2500);
-  vc0_seen = weak_count_tc(WEAK_VC_TARGET, mark, 0);
-  vc1_seen = weak_count_tc(WEAK_VC_TARGET, mark, 7);
+  vc0_seen = count_tc(VC_LEAVE_TARGET, mark, 0);
+  vc1_seen = count_tc(VC_LEAVE_TARGET, mark, 7);
   $display("NOTE  port %0d: %0d VC0 and %0d VC1 TLPs sent in the %0d cycles VC1 was disabled",
-           WEAK_VC_TARGET, vc0_seen, vc1_seen, cycle - cycle_mark);
+           VC_LEAVE_TARGET, vc0_seen, vc1_seen, cycle - cycle_mark);
   if (vc0_seen == 0) tb_error("no VC0 TLP reached port 5 while its VC1 was disabled");
   if (vc1_seen != 0) tb_error($sformatf("%0d VC1 TLPs reached port 5 while VC1 was disabled",
                                         vc1_seen));
 
   // VC1 enabled again; the held entries leave on it
-  mark = model_env.egress_log[WEAK_VC_TARGET].size();
-  host_cfg_write(WEAK_VC_TARGET, CFG_VC1_CTRL, {1'b1, 23'h0, VC1_TCS});
-  partners[WEAK_VC_TARGET].vc1_enable = 1'b1;
-  wait_links_active(8'(1 << WEAK_VC_TARGET), 20000, ok);
-  weak_vc1_to_target = 1'b1;
+  mark = model_env.egress_log[VC_LEAVE_TARGET].size();
+  host_cfg_write(VC_LEAVE_TARGET, CFG_VC1_CTRL, {1'b1, 23'h0, VC1_TCS});
+  partners[VC_LEAVE_TARGET].vc1_enable = 1'b1;
+  wait_links_active(8'(1 << VC_LEAVE_TARGET), 20000, ok);
+  vc1_to_target = 1'b1;
   wait_cycles(2500);
-  weak_streaming = 1'b0;
+  port_streaming = 1'b0;
   settle(40000);
   wait_cycles(500);
-  $display("NOTE  port %0d: %0d VC1 TLPs sent after VC1 was enabled again", WEAK_VC_TARGET,
-           weak_count_tc(WEAK_VC_TARGET, mark, 7));
+  $display("NOTE  port %0d: %0d VC1 TLPs sent after VC1 was enabled again", VC_LEAVE_TARGET,
+           count_tc(VC_LEAVE_TARGET, mark, 7));
 
   // With the partner's VC1 posted credits all returned, exactly its two
   // posted headers are used while it withholds further credits
-  partners[WEAK_VC_TARGET].withhold[1][int'(CLASS_P)] = 1'b1;
-  mark = model_env.egress_log[WEAK_VC_TARGET].size();
+  partners[VC_LEAVE_TARGET].withhold[1][int'(CLASS_P)] = 1'b1;
+  mark = model_env.egress_log[VC_LEAVE_TARGET].size();
   for (int index = 0; index < 6; index++) begin
-    partners[0].send(make_write(0, WEAK_VC_TARGET, 1, 7));
+    partners[0].send(make_write(0, VC_LEAVE_TARGET, 1, 7));
   end
   wait_cycles(2000);
-  vc1_seen = weak_count_tc(WEAK_VC_TARGET, mark, 7);
+  vc1_seen = count_tc(VC_LEAVE_TARGET, mark, 7);
   if (vc1_seen != 2) begin
     tb_error($sformatf("port %0d: %0d VC1 writes sent against two posted header credits",
-                       WEAK_VC_TARGET, vc1_seen));
+                       VC_LEAVE_TARGET, vc1_seen));
   end
-  partners[WEAK_VC_TARGET].withhold[1][int'(CLASS_P)] = 1'b0;
-  partners[WEAK_VC_TARGET].release_held(1, CLASS_P);
+  partners[VC_LEAVE_TARGET].withhold[1][int'(CLASS_P)] = 1'b0;
+  partners[VC_LEAVE_TARGET].release_held(1, CLASS_P);
   model_close(60000);
 endtask
 
@@ -468,18 +468,18 @@ endtask
 // The write is delivered once when the partner sends it whole. The partner
 // inverts the tag of the short copy, which tells its copies at the egress from
 // those of the whole write, which may be nullified on an underrun.
-function automatic bit weak_short_copy(input dw_q_t frame, input gsw_tlp sent);
+function automatic bit short_copy_ok(input dw_q_t frame, input gsw_tlp sent);
   return frame.size() >= 5 &&
          frame[2] == {sent.hdr[1][31:16], ~sent.hdr[1][15:8], sent.hdr[1][7:0]};
 endfunction
 
-task automatic weak_check_short_copy(input dw_q_t frame, input int written);
+task automatic check_short_copy(input dw_q_t frame, input int written);
   int dws;
   dws = frame.size() - 2;
   for (int index = written + 1; index < dws; index++) begin
     if (frame[1+index] != 32'h0) begin
       tb_error($sformatf("port %0d: nullified copy has DW %0d = %08h past the %0d DWs written",
-                         WEAK_SHORT_TARGET, index, frame[1+index], written));
+                         SHORT_TARGET, index, frame[1+index], written));
       return;
     end
   end
@@ -492,7 +492,7 @@ task automatic test_egress_short_list();
   bring_up();
   auto_complete_all(1'b1);
   keep_received(1'b0);
-  partners[WEAK_SHORT_TARGET].keep_nullified = 1'b1;
+  partners[SHORT_TARGET].keep_nullified = 1'b1;
   copies = 0;
 
   foreach (cuts[index]) begin
@@ -500,33 +500,33 @@ task automatic test_egress_short_list();
       int     bad_lcrc;
       gsw_tlp first;
       int     frames_before;
-      bad_lcrc                                 = attempt % 2;
-      partners[WEAK_SHORT_SOURCE].tlp_beat_gap = 1 + attempt / 2;
-      first                 = make_write(WEAK_SHORT_SOURCE, WEAK_SHORT_TARGET, 128);
+      bad_lcrc                            = attempt % 2;
+      partners[SHORT_SOURCE].tlp_beat_gap = 1 + attempt / 2;
+      first                 = make_write(SHORT_SOURCE, SHORT_TARGET, 128);
       first.tx_truncate_dws = cuts[index];
       if (bad_lcrc != 0) first.tx_bad_lcrc = 1'b1;
       else first.tx_nullify = 1'b1;
-      frames_before = partners[WEAK_SHORT_TARGET].nullified_frames.size();
-      partners[WEAK_SHORT_SOURCE].send(first);
-      partners[WEAK_SHORT_SOURCE].send(make_write(WEAK_SHORT_SOURCE, WEAK_SHORT_TARGET,
+      frames_before = partners[SHORT_TARGET].nullified_frames.size();
+      partners[SHORT_SOURCE].send(first);
+      partners[SHORT_SOURCE].send(make_write(SHORT_SOURCE, SHORT_TARGET,
                                                   1 + $urandom_range(127)));
       settle_errors();
-      for (int frame = frames_before; frame < partners[WEAK_SHORT_TARGET].nullified_frames.size();
+      for (int frame = frames_before; frame < partners[SHORT_TARGET].nullified_frames.size();
            frame++) begin
         dw_q_t copy;
-        copy = partners[WEAK_SHORT_TARGET].nullified_frames[frame];
-        if (weak_short_copy(copy, first)) begin
-          weak_check_short_copy(copy, cuts[index]);
+        copy = partners[SHORT_TARGET].nullified_frames[frame];
+        if (short_copy_ok(copy, first)) begin
+          check_short_copy(copy, cuts[index]);
           copies++;
         end
       end
     end
   end
   $display("NOTE  port %0d received %0d nullified copies of %0d writes ended early",
-           WEAK_SHORT_TARGET, copies, 6 * $size(cuts));
+           SHORT_TARGET, copies, 6 * $size(cuts));
   if (copies == 0) tb_error("no write ended early was cut through to the egress");
 
-  partners[WEAK_SHORT_SOURCE].tlp_beat_gap = 0;
+  partners[SHORT_SOURCE].tlp_beat_gap = 0;
   random_traffic(200, 20);
   model_close(60000);
   check_credits_restored();
@@ -649,9 +649,9 @@ task automatic walk_wait_routed(input int port);
   int delivered;
   int waited;
   mark      = model_env.egress_log[port].size();
-  delivered = weak_count_tc(port, 0, 7);
+  delivered = count_tc(port, 0, 7);
   waited    = 0;
-  while (delivered + weak_count_tc(port, mark, 7) + walk_owed(port, 7, 1'b1) <
+  while (delivered + count_tc(port, mark, 7) + walk_owed(port, 7, 1'b1) <
          walk_vc1_sent[port] && waited < WALK_LIMIT) begin
     @(posedge clk);
     waited++;
@@ -756,7 +756,7 @@ task automatic walk_round(input int round);
   @(negedge clk);
   partners[target].vc1_enable = 1'b0;
   partners[target].leave_vc(1);
-  path_vc1 = weak_count_tc(target, mark, 7);
+  path_vc1 = count_tc(target, mark, 7);
   $display("NOTE  port %0d: VC1 disabled by cycle %0d with %0d VC1 and %0d VC0 writes held, left at the partner at cycle %0d, %0d VC1 writes from the transmit path",
            target, disabled_at, vc1_owed, vc0_owed, cycle, path_vc1);
   if (path_vc1 > 1) begin
@@ -768,8 +768,8 @@ task automatic walk_round(input int round);
   mark = model_env.egress_log[target].size();
   wait_cycles(WALK_DISABLED);
   walk_shape = WALK_STEADY;
-  vc0_seen   = weak_count_tc(target, mark, 0);
-  vc1_seen   = weak_count_tc(target, mark, 7);
+  vc0_seen   = count_tc(target, mark, 0);
+  vc1_seen   = count_tc(target, mark, 7);
   $display("NOTE  port %0d: %0d VC0 and %0d VC1 TLPs sent while VC1 was disabled, %0d nullified",
            target, vc0_seen, vc1_seen, partners[target].rx_nullified - nullified);
   if (vc0_seen == 0) tb_error($sformatf("port %0d: no VC0 TLP while VC1 was disabled", target));
@@ -804,12 +804,12 @@ task automatic walk_round(input int round);
     walk_send_long(WALK_SOURCES[index % 5], target);
   end
   waited = 0;
-  while (weak_count_tc(target, mark, 7) < allowed && waited < WALK_LIMIT) begin
+  while (count_tc(target, mark, 7) < allowed && waited < WALK_LIMIT) begin
     @(posedge clk);
     waited++;
   end
   wait_cycles(WALK_COUNT_WAIT);
-  vc1_seen = weak_count_tc(target, mark, 7);
+  vc1_seen = count_tc(target, mark, 7);
   $display("NOTE  port %0d: %0d VC1 writes sent on %0d posted header and %0d data credits",
            target, vc1_seen, WALK_VC1_HDR[round], WALK_VC1_DATA[round]);
   if (vc1_seen != allowed) begin

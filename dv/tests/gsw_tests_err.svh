@@ -858,9 +858,9 @@ endtask
 // ============================================================================
 // Cycles from the end of a port's wait to link_disable_o falling or to the
 // link control leaving DL_Inactive
-localparam int WEAK_OUTPUT_LAG    = 4;
+localparam int PORT_OUTPUT_LAG = 4;
 
-longint weak_back_at;
+longint port_back_at;
 
 // ============================================================================
 // Release and return of a port under a continuous stream
@@ -872,43 +872,43 @@ longint weak_back_at;
 // DL_Inactive, is held to the bound computed for the old TLPs still held at
 // the mark. Only the target's own stream reaches it, so one ingress port
 // feeds it.
-task automatic weak_port_stream(input int source, input int target);
-  while (weak_streaming) begin
+task automatic port_stream(input int source, input int target);
+  while (port_streaming) begin
     if (partners[source].tx_q.size() < 2) partners[source].send(make_write(source, target, 1));
     @(posedge clk);
   end
 endtask
 
-function automatic bit weak_port_back(input int target, input bit on_release);
+function automatic bit port_back(input int target, input bit on_release);
   return on_release ? link_disable[target] !== 1'b1 : model_env.switch_dl[target] != DL_INACTIVE;
 endfunction
 
 // Cycle at which the port was back, found by a process that runs beside the
 // test from before the mark
-task automatic weak_watch(input int target, input bit on_release);
-  weak_back_at = -1;
-  while (weak_port_back(target, on_release)) @(posedge clk);
-  while (!weak_port_back(target, on_release)) @(posedge clk);
-  weak_back_at = model_env.cycle;
+task automatic port_watch(input int target, input bit on_release);
+  port_back_at = -1;
+  while (port_back(target, on_release)) @(posedge clk);
+  while (!port_back(target, on_release)) @(posedge clk);
+  port_back_at = model_env.cycle;
 endtask
 
 // The wait runs while the stream goes on. A port still held when the limit
 // runs out is an error, and the stream is stopped to see what follows.
-task automatic weak_wait_back(input string what, input int target, input longint start);
-  while (weak_back_at < 0 && model_env.cycle - start < WEAK_STREAM_LIMIT) @(posedge clk);
-  if (weak_back_at >= 0) return;
+task automatic wait_port_back(input string what, input int target, input longint start);
+  while (port_back_at < 0 && model_env.cycle - start < PORT_STREAM_LIMIT) @(posedge clk);
+  if (port_back_at >= 0) return;
   tb_error($sformatf("port %0d: not %s within %0d cycles of the stream", target, what,
-                     WEAK_STREAM_LIMIT));
-  weak_streaming = 1'b0;
+                     PORT_STREAM_LIMIT));
+  port_streaming = 1'b0;
   start          = model_env.cycle;
-  while (weak_back_at < 0 && model_env.cycle - start < WEAK_STREAM_LIMIT) @(posedge clk);
+  while (port_back_at < 0 && model_env.cycle - start < PORT_STREAM_LIMIT) @(posedge clk);
   $display("NOTE  port %0d: %s %0d cycles after the stream stopped%s", target, what,
-           model_env.cycle - start, weak_back_at >= 0 ? "" : " (not yet)");
+           model_env.cycle - start, port_back_at >= 0 ? "" : " (not yet)");
 endtask
 
 // The bound runs from the later of the mark and the end of ingress of the last
 // old write, or from the mark to LinkUp rising where that is later
-task automatic weak_check_wait(input string what, input int target, input longint mark,
+task automatic check_port_wait(input string what, input int target, input longint mark,
                                input longint last_end, input longint rise,
                                input longint back_at, input int held, input int lost);
   longint start;
@@ -917,7 +917,7 @@ task automatic weak_check_wait(input string what, input int target, input longin
   start = (last_end > mark) ? last_end : mark;
   bound = port_wait_bound(held, 1, 1);
   if (rise - start > bound) bound = rise - start;
-  bound += WEAK_OUTPUT_LAG;
+  bound += PORT_OUTPUT_LAG;
   $display("NOTE  port %0d: %s %0d cycles after the mark, %0d after the last old write ended, bound %0d for %0d old writes (%0d lost in the transmit path)",
            target, what, back_at - mark, back_at - start, bound, held, lost);
   if (back_at - start > bound) begin
@@ -926,7 +926,7 @@ task automatic weak_check_wait(input string what, input int target, input longin
   end
 endtask
 
-task automatic weak_stream_round(input int source, input int target);
+task automatic port_stream_round(input int source, input int target);
   logic [31:0] status;
   logic [31:0] dropped;
   longint      taken;
@@ -942,9 +942,9 @@ task automatic weak_stream_round(input int source, input int target);
   int          fall_lost;
   bit          ok;
 
-  weak_streaming = 1'b1;
+  port_streaming = 1'b1;
   fork
-    weak_port_stream(source, target);
+    port_stream(source, target);
   join_none
   wait_cycles(300);
 
@@ -953,13 +953,13 @@ task automatic weak_stream_round(input int source, input int target);
   wait_cycles(600);
   if (!model_env.model.contained[target]) tb_error($sformatf("port %0d not contained", target));
   fork
-    weak_watch(target, 1'b1);
+    port_watch(target, 1'b1);
   join_none
   release_dpc_counted(target, dropped, taken, answered);
   while (model_env.cycle < answered + ingress_allowance(1)) @(posedge clk);
   release_held = held_at_mark(target, answered, dropped, 0, release_end);
-  weak_wait_back("released", target, taken);
-  released_at = weak_back_at;
+  wait_port_back("released", target, taken);
+  released_at = port_back_at;
   wait_links_active(8'(1 << target), 20000, ok);
   wait_cycles(300);
 
@@ -969,38 +969,38 @@ task automatic weak_stream_round(input int source, input int target);
   // the fall, and the writes of the stream that it leaves uncounted and that
   // later writes have passed were lost at the containment.
   set_dpc(target, 2'b00, 1'b0);
-  if (!weak_streaming) begin
-    weak_streaming = 1'b1;
+  if (!port_streaming) begin
+    port_streaming = 1'b1;
     fork
-      weak_port_stream(source, target);
+      port_stream(source, target);
     join_none
   end
   axi_read(port_reg(target, PORT_POSTED_DROP), dropped);
   release_lost  = path_losses(target, dropped);
   release_held -= release_lost;
-  weak_check_wait("released", target, taken, release_end, taken, released_at, release_held,
+  check_port_wait("released", target, taken, release_end, taken, released_at, release_held,
                   release_lost);
   fork
-    weak_watch(target, 1'b0);
+    port_watch(target, 1'b0);
   join_none
   phys[target].link_down(100);
   while (link_up[target] !== 1'b0) @(posedge clk);
   fall = model_env.cycle;
   while (model_env.cycle < fall + ingress_allowance(1)) @(posedge clk);
   fall_held = held_at_mark(target, fall, dropped, release_lost, fall_end);
-  while (link_up[target] !== 1'b1 && model_env.cycle - fall < WEAK_STREAM_LIMIT) @(posedge clk);
+  while (link_up[target] !== 1'b1 && model_env.cycle - fall < PORT_STREAM_LIMIT) @(posedge clk);
   rise = model_env.cycle;
-  weak_wait_back("out of DL_Inactive after LinkUp fell", target, fall);
+  wait_port_back("out of DL_Inactive after LinkUp fell", target, fall);
 
-  weak_streaming = 1'b0;
+  port_streaming = 1'b0;
   wait_links_active(8'(1 << target), 20000, ok);
   partners[source].send(make_write(source, target, 1));
   settle_errors();
   axi_read(port_reg(target, PORT_POSTED_DROP), status);
   fall_lost  = path_losses(target, status) - release_lost;
   fall_held -= fall_lost;
-  weak_check_wait("out of DL_Inactive after LinkUp fell", target, fall, fall_end, rise,
-                  weak_back_at, fall_held, fall_lost);
+  check_port_wait("out of DL_Inactive after LinkUp fell", target, fall, fall_end, rise,
+                  port_back_at, fall_held, fall_lost);
   axi_read(port_reg(target, 16'h0000), status);
   if (status[9]) tb_error($sformatf("port %0d still contained (%08h)", target, status));
 endtask
@@ -1010,9 +1010,9 @@ task automatic test_empty_port_stream();
   auto_complete_all(1'b1);
   keep_received(1'b0);
   set_dpc(5, 2'b01, 1'b0);
-  weak_stream_round(3, 5);
+  port_stream_round(3, 5);
   set_dpc(4, 2'b01, 1'b0);
-  weak_stream_round(0, 4);
+  port_stream_round(0, 4);
   check_err_regs(4);
   check_err_regs(5);
   model_close(60000);

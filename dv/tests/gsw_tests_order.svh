@@ -741,7 +741,7 @@ endtask
 // Helpers
 // ============================================================================
 // Configuration reads of the Vendor ID of each bridge, sent without waiting
-task automatic review_cfg_reads(input int count);
+task automatic vendor_id_reads(input int count);
   for (int index = 0; index < count; index++) begin
     int bridge;
     bridge = index % NUM_PORTS;
@@ -778,7 +778,7 @@ task automatic test_bcast_then_read();
 
   // Stimulus
   for (int round = 0; round < ROUNDS; round++) begin
-    review_cfg_reads(6 + $urandom_range(6));
+    vendor_id_reads(6 + $urandom_range(6));
     for (int count = 0; count < BROADCASTS; count++) begin
       last_word[round] = 32'h1BD0_0000 + 32'(round * BROADCASTS + count);
       vendor_broadcast(last_word[round]);

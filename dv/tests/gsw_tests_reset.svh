@@ -667,8 +667,8 @@ endtask
 // ============================================================================
 // Settings
 // ============================================================================
-localparam int REVIEW_LINK_TARGET  = 4;
-localparam int REVIEW_READ_LIMIT   = 250;
+localparam int LINKUP_TARGET     = 4;
+localparam int LINKUP_READ_LIMIT = 250;
 
 // ============================================================================
 // Traffic across a link-up
@@ -722,7 +722,7 @@ task automatic linkup_round(input int target, output int order_errors);
       int     pick;
       gsw_tlp tlp;
       pick = $urandom_range(99);
-      if (pick < 50 || (pick < 85 && read_tags.size() >= REVIEW_READ_LIMIT) ||
+      if (pick < 50 || (pick < 85 && read_tags.size() >= LINKUP_READ_LIMIT) ||
           (pick >= 85 && cpl_tag == 8'hFF)) begin
         int length;
         length       = 1 + $urandom_range(31);
@@ -837,20 +837,20 @@ task automatic test_linkup_traffic();
   keep_received(1'b0);
   partners[0].keep_rx = 1'b0;
 
-  axi_read(port_reg(REVIEW_LINK_TARGET, PORT_POSTED_DROP), posted_before);
-  axi_read(port_reg(REVIEW_LINK_TARGET, PORT_CPL_DROP), cpl_before);
+  axi_read(port_reg(LINKUP_TARGET, PORT_POSTED_DROP), posted_before);
+  axi_read(port_reg(LINKUP_TARGET, PORT_CPL_DROP), cpl_before);
   axi_read(AXI_INT_UR_CPL, ur_before);
   mark_host       = model_env.egress_log[0].size();
-  posted_drops[0] = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_POSTED);
-  posted_cut[0]   = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_POSTED,
+  posted_drops[0] = model_env.sb.egress_drops(LINKUP_TARGET, gsw_model_pkg::DROP_PORT_POSTED);
+  posted_cut[0]   = model_env.sb.egress_drops(LINKUP_TARGET, gsw_model_pkg::DROP_PORT_POSTED,
                                               1'b1);
-  cpl_drops[0]    = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_CPL);
-  cpl_cut[0]      = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_CPL,
+  cpl_drops[0]    = model_env.sb.egress_drops(LINKUP_TARGET, gsw_model_pkg::DROP_PORT_CPL);
+  cpl_cut[0]      = model_env.sb.egress_drops(LINKUP_TARGET, gsw_model_pkg::DROP_PORT_CPL,
                                               1'b1);
 
   total_order_errors = 0;
   for (int round = 0; round < ROUNDS; round++) begin
-    linkup_round(REVIEW_LINK_TARGET, order_errors);
+    linkup_round(LINKUP_TARGET, order_errors);
     total_order_errors += order_errors;
     wait_links_active('1, 20000, ok);
     if (!ok) return;
@@ -858,19 +858,19 @@ task automatic test_linkup_traffic();
   model_close(60000);
 
   // Flushed TLPs counted at the port, flushed reads completed with UR
-  posted_drops[1] = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_POSTED);
-  posted_cut[1]   = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_POSTED,
+  posted_drops[1] = model_env.sb.egress_drops(LINKUP_TARGET, gsw_model_pkg::DROP_PORT_POSTED);
+  posted_cut[1]   = model_env.sb.egress_drops(LINKUP_TARGET, gsw_model_pkg::DROP_PORT_POSTED,
                                               1'b1);
-  cpl_drops[1]    = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_CPL);
-  cpl_cut[1]      = model_env.sb.egress_drops(REVIEW_LINK_TARGET, gsw_model_pkg::DROP_PORT_CPL,
+  cpl_drops[1]    = model_env.sb.egress_drops(LINKUP_TARGET, gsw_model_pkg::DROP_PORT_CPL);
+  cpl_cut[1]      = model_env.sb.egress_drops(LINKUP_TARGET, gsw_model_pkg::DROP_PORT_CPL,
                                               1'b1);
   $display("NOTE  traffic across %0d link-ups, %0d writes and %0d completions dropped, %0d UR completions, %0d order errors",
            ROUNDS, posted_drops[1] - posted_drops[0], cpl_drops[1] - cpl_drops[0],
            status_since(0, mark_host, STATUS_UR), total_order_errors);
-  check_counter_rise(port_reg(REVIEW_LINK_TARGET, PORT_POSTED_DROP), posted_before,
+  check_counter_rise(port_reg(LINKUP_TARGET, PORT_POSTED_DROP), posted_before,
                      posted_drops[1] - posted_drops[0], posted_cut[1] - posted_cut[0],
                      "POSTED_DROP of the target port");
-  check_counter_rise(port_reg(REVIEW_LINK_TARGET, PORT_CPL_DROP), cpl_before,
+  check_counter_rise(port_reg(LINKUP_TARGET, PORT_CPL_DROP), cpl_before,
                      cpl_drops[1] - cpl_drops[0], cpl_cut[1] - cpl_cut[0],
                      "CPL_DROP of the target port");
   check_counter_rise(AXI_INT_UR_CPL, ur_before, status_since(0, mark_host, STATUS_UR), 0,
@@ -880,7 +880,7 @@ endtask
 // ============================================================================
 // Settings
 // ============================================================================
-localparam int WEAK_HELD_PORT     = 3;
+localparam int TX_HELD_PORT = 3;
 
 // ============================================================================
 // Transmit start held across a link-down
@@ -902,50 +902,50 @@ task automatic test_tx_start_held();
   foreach (down_cycles[round]) begin
     longint unsigned holds;
     longint unsigned withdrawn;
-    holds                                 = phys[WEAK_HELD_PORT].ready_holds;
-    withdrawn                             = phys[WEAK_HELD_PORT].tx_withdrawn;
-    phys[WEAK_HELD_PORT].hold_down_cycles = down_cycles[round];
-    phys[WEAK_HELD_PORT].hold_after_up    = after_up[round];
-    phys[WEAK_HELD_PORT].hold_ready_arm   = 1'b1;
+    holds                               = phys[TX_HELD_PORT].ready_holds;
+    withdrawn                           = phys[TX_HELD_PORT].tx_withdrawn;
+    phys[TX_HELD_PORT].hold_down_cycles = down_cycles[round];
+    phys[TX_HELD_PORT].hold_after_up    = after_up[round];
+    phys[TX_HELD_PORT].hold_ready_arm   = 1'b1;
 
     // Stream to the port until a start is held
     waited = 0;
-    while (phys[WEAK_HELD_PORT].ready_holds == holds && waited < WEAK_STREAM_LIMIT) begin
+    while (phys[TX_HELD_PORT].ready_holds == holds && waited < PORT_STREAM_LIMIT) begin
       if (partners[0].tx_q.size() < 2) begin
-        partners[0].send(make_write(0, WEAK_HELD_PORT, 1 + $urandom_range(63)));
+        partners[0].send(make_write(0, TX_HELD_PORT, 1 + $urandom_range(63)));
       end
       if (partners[1].tx_q.size() < 2) begin
-        partners[1].send(make_read(1, WEAK_HELD_PORT, 1 + $urandom_range(15)));
+        partners[1].send(make_read(1, TX_HELD_PORT, 1 + $urandom_range(15)));
       end
       @(posedge clk);
       waited++;
     end
-    if (phys[WEAK_HELD_PORT].ready_holds == holds) begin
-      phys[WEAK_HELD_PORT].hold_ready_arm = 1'b0;
-      tb_error($sformatf("port %0d: no TLP start held in %0d cycles", WEAK_HELD_PORT, waited));
+    if (phys[TX_HELD_PORT].ready_holds == holds) begin
+      phys[TX_HELD_PORT].hold_ready_arm = 1'b0;
+      tb_error($sformatf("port %0d: no TLP start held in %0d cycles", TX_HELD_PORT, waited));
       return;
     end
 
     // The stream stops, the port returns and the watch runs out
     waited = 0;
-    while (phys[WEAK_HELD_PORT].hold_busy && waited < WEAK_STREAM_LIMIT) begin
+    while (phys[TX_HELD_PORT].hold_busy && waited < PORT_STREAM_LIMIT) begin
       @(posedge clk);
       waited++;
     end
-    if (phys[WEAK_HELD_PORT].tx_withdrawn == withdrawn) begin
+    if (phys[TX_HELD_PORT].tx_withdrawn == withdrawn) begin
       tb_error($sformatf("port %0d: held start not withdrawn while LinkUp was low",
-                         WEAK_HELD_PORT));
+                         TX_HELD_PORT));
     end
-    wait_links_active(8'(1 << WEAK_HELD_PORT), 20000, ok);
+    wait_links_active(8'(1 << TX_HELD_PORT), 20000, ok);
     if (!ok) return;
     settle(20000);
     $display("NOTE  port %0d: start held over %0d cycles down and %0d after LinkUp rose",
-             WEAK_HELD_PORT, down_cycles[round], after_up[round]);
+             TX_HELD_PORT, down_cycles[round], after_up[round]);
   end
 
-  if (phys[WEAK_HELD_PORT].old_starts_offered != 0) begin
-    tb_error($sformatf("port %0d: %0d held starts offered on the new link", WEAK_HELD_PORT,
-                       phys[WEAK_HELD_PORT].old_starts_offered));
+  if (phys[TX_HELD_PORT].old_starts_offered != 0) begin
+    tb_error($sformatf("port %0d: %0d held starts offered on the new link", TX_HELD_PORT,
+                       phys[TX_HELD_PORT].old_starts_offered));
   end
   random_traffic(200, 20);
   model_close(60000);

@@ -220,8 +220,8 @@ endtask
 // ============================================================================
 // Settings
 // ============================================================================
-localparam int REVIEW_FANIN_LOAD   = 6000;
-localparam int REVIEW_FANIN_WARMUP = 1500;
+localparam int FANIN_LOAD   = 6000;
+localparam int FANIN_WARMUP = 1500;
 
 // ============================================================================
 // Helpers
@@ -245,8 +245,8 @@ task automatic fanin_phase(input int target);
   real       utilisation;
 
   mark = model_env.egress_log[target].size();
-  for (int step = 0; step < REVIEW_FANIN_LOAD; step++) begin
-    if (step == REVIEW_FANIN_WARMUP) begin
+  for (int step = 0; step < FANIN_LOAD; step++) begin
+    if (step == FANIN_WARMUP) begin
       model_env.clear_figures();
       model_env.measuring = 1'b1;
     end
