@@ -74,111 +74,152 @@ target test also prints a ``FIGURE:`` line with its measured value.
 5.2 Top-Level Tests
 ===================
 
-The tests are listed in ``dv/tests/tests.list`` with their seeds. They are
-described below.
+The tests are listed in ``dv/tests/tests.list`` with their seeds, in groups
+by the feature they check. Each group is placed in a file of its own with one
+dispatch task, and tasks used by several groups are placed in
+``dv/tests/gsw_tests_common.svh``. The groups and their files are listed below.
+
+====================================== ==================================
+Group                                  File
+====================================== ==================================
+Configuration, Routing and Management  ``dv/tests/gsw_tests_config.svh``
+Credits and Flow Control               ``dv/tests/gsw_tests_credit.svh``
+Data Link Layer and Replay             ``dv/tests/gsw_tests_dll.svh``
+Shared Buffer and Banks                ``dv/tests/gsw_tests_buffer.svh``
+Ordering and Queues                    ``dv/tests/gsw_tests_order.svh``
+Egress and Cut-Through                 ``dv/tests/gsw_tests_egress.svh``
+Errors and Containment                 ``dv/tests/gsw_tests_err.svh``
+Interrupts, Hot-Plug and Messages      ``dv/tests/gsw_tests_irq.svh``
+Resets and Link Events                 ``dv/tests/gsw_tests_reset.svh``
+Traffic Figures                        ``dv/tests/gsw_tests_traffic.svh``
+====================================== ==================================
+
+5.2.1 Configuration, Routing and Management
+-------------------------------------------
+
+These tests check enumeration, routing by the bridge windows and bus ranges,
+Type 1 to Type 0 conversion, TC to VC mapping, ACS, the management interface
+and its counters. The basic transfers (``mem_write``, ``mem_read`` and
+``unsupported``) are placed here because their outcome is decided by the
+routing that configuration sets up. ``smoke`` is in ``dv/tb/gsw_smoke.svh``.
+The tests of the group are listed below.
 
 ========================== ===========================================================================
 Test                       Stimulus and check
 ========================== ===========================================================================
 smoke                      Links up on all ports, minimal enumeration, one write from port 0
 enum_config                Enumeration of the eight bridges by configuration requests, reads back
-malformed                  Malformed TLPs of every kind dropped, poisoned TLPs forwarded
 mem_write                  Writes of 1 to 128 DW in permutations, many to one and drive to drive
 mem_read                   Reads host to drives, drives to host and drive to drive, completions
 unsupported                Unclaimed addresses, absent devices, broadcast after writes
-credit_example             Worked example: the 102nd request goes out, the 103rd waits for UpdateFC
-credit_backpressure        Partners withhold credits under load
-lcrc_replay                Bad LCRC in both directions, Nak and replay; its seed 7 is the one on
-                           which a TLP nullified on port 0 closed while the read engine held no
-                           cell
-reset_traffic              Core reset in mid-traffic, an AXI access in the first cycle after it
 axi_access                 Register reads and writes, strobes, SLVERR, a write meeting a
                            configuration write on one register
-throughput                 256-byte writes from every port p to port p+1 mod 8, 20,000 cycles
-latency                    Zero-load latency from the first ingress beat to the first egress beat,
-                           for payloads of 4, 64, 256 and 512 bytes
-throughput_64b             64-byte writes from every port p to port p+1 mod 8, figure only
-order_retarget             64-byte writes with a read as every eighth TLP, from every port p to
-                           port p+1 mod 8, so the ordering checks pick a new watched queue in
-                           cycles with an enqueue to it
-lcrc_throughput            Throughput with one TLP in 1,000 given a bad LCRC on every port
-hdr_partition              Reads from a drive to a host that withholds non-posted credits, with
-                           posted writes from the same drive
-upstream_linkdown          Port 0 link-down, ``link_disable_o`` on ports 1 to 7, links recover
 vc1_cpl512                 512-byte completions on VC1
-ido_order                  IDO completion from a drive behind its own posted write to the host
-small_write_flood          One-beat writes at line rate on every port
-replay_window              Throughput with the partner acknowledging 1 us late
 vc1_enable_load            VC1 enabled by configuration writes under VC0 load
-random_mix                 Random reads, writes and completions on all ports, two seeds
-aer_classes                Every AER error class injected once at its port, with status, severity,
-                           first error pointer and header log
-aer_back_to_back           Two errors of a class while the first is unread
-err_messages               ERR messages under every combination of the reporting enables, and
-                           messages from below with Bridge Control SERR# Enable clear and set
-dpc_contain                DPC by each cause with traffic in flight to and from the port, UR and
-                           CA completions of flushed requests, release and relink
 acs_checks                 Source validation, translation blocking, request and completion
                            redirect and upstream forwarding
 ecrc_digest                TD and digest kept for 3-DW and 4-DW headers with and without data,
                            also after Type 1 to Type 0 conversion
+vc_negotiation             VC1 Negotiation Pending while VC1 initializes and after
+vc_tc_map                  TC to VC mapping at the egress with VC1 enabled and disabled
+acs_ctl_writes             ACS Control changes only on writes to its own register
+route_corners              ID-routed TLPs to the internal bus, Upstream Forwarding, own-window
+                           requests, requests from below with Bus Master Enable clear
+counter_clear              Byte and stall counters cleared by management writes
+completer_hold             Back-to-back configuration and locked reads while port 0 holds
+                           completion credits
+acs_redirect_both          P2P Request and Completion Redirect together on one bridge, then cleared
+axi_stall                  BREADY and RREADY held back by the manager, reads after writes, SLVERR
+========================== ===========================================================================
+
+5.2.2 Credits and Flow Control
+------------------------------
+
+These tests check flow-control initialization, credit gating and the receiver's
+overflow check. The tests of the group are listed below.
+
+========================== ===========================================================================
+Test                       Stimulus and check
+========================== ===========================================================================
+credit_example             Worked example: the 102nd request goes out, the 103rd waits for UpdateFC
+credit_backpressure        Partners withhold credits under load
 rx_overflow                A partner sends one TLP beyond the advertised credits
-linkdown_congestion        Link-down with queued writes holding reserve cells (R11), with credit
-                           and cell conservation checks
-egress_linkdown_cut        Egress link-down while a TLP is cut through to it (R13)
-lcrc_cut_through           LCRC failure of a TLP whose copy is already being sent on
-upstream_linkdown_flight   Port 0 link-down with completions in flight (R14)
-ingress_linkdown_cut       Ingress link-down during cut-through
-random_mix_err             Random traffic with error injection and DPC events
+fc_init1_mismatch          Two InitFC1 with different values in FC_INIT1: the error is logged and
+                           the first advertisement stays in force
+fc_init_sets               Order of the InitFC1, InitFC2 and UpdateFC sets each port sends
+credit_example_sources     One-DW reads from the seven drives to a host that advertises 0x66
+                           non-posted header credits. Request 102 leaves and request 103 waits
+                           for the UpdateFC
+========================== ===========================================================================
+
+5.2.3 Data Link Layer and Replay
+--------------------------------
+
+These tests check LCRC and framing errors on receive, Nak and replay, and the
+data link timers. The tests of the group are listed below.
+
+========================== ===========================================================================
+Test                       Stimulus and check
+========================== ===========================================================================
+lcrc_replay                Bad LCRC in both directions, Nak and replay; its seed 7 is the one on
+                           which a TLP nullified on port 0 closed while the read engine held no
+                           cell
+replay_window              Throughput with the partner acknowledging 1 us late
 replay_timeout_nak_held    One write from port 0 to port 5 with its first transmission and the copy
                            replayed after the Nak given a bad LCRC: one Nak, one delivery, a replay
                            on the timer, Replay Timer Timeout at bridge 5, NAK_RX up by 1 and REPLAY
                            by 2. With only the first transmission bad, REPLAY rises by 1 and no
                            timeout is logged
-hp_slot_events             Every slot event with its status bit, MSI or INTx and clearing
-hp_power                   Power good late, never and lost, power fault while powering, a card
-                           pulled while powering, a second command while powering
-hp_surprise_removal        Card pulled under traffic, with and without DPC
-msi_mask                   Slot and MSI registers, masking, pending bits and the no-second-message
-                           rule
-intx_swizzle               Every wire of every port, three ports on one upstream wire in every order,
-                           link-down in between
-pme_turn_off               PME_Turn_Off with all links up, one down, and one going down before its
-                           PME_TO_Ack
+dll_limits                 Ack latency and replay timer limits at two settings each
+rx_framing                 A DLLP slot marked on TLP lanes and a TLP started inside an open TLP,
+                           each a Receiver Error, with the TLPs delivered
+========================== ===========================================================================
+
+5.2.4 Shared Buffer and Banks
+-----------------------------
+
+These tests check the header partitions, the cell reserves and the bank
+matching under load. The tests of the group are listed below.
+
+========================== ===========================================================================
+Test                       Stimulus and check
+========================== ===========================================================================
+hdr_partition              Reads from a drive to a host that withholds non-posted credits, with
+                           posted writes from the same drive
+linkdown_congestion        Link-down with queued writes holding reserve cells (R11), with credit
+                           and cell conservation checks
+bank_worst_rw              All eight ports write at link rate to rotating destinations, 512-byte
+                           writes and then a 64 and 512-byte mix, so every ingress writes and every
+                           egress reads each cycle. No port may count a write wait (WRITE_WAIT)
+bank_near_full             Port 7's partner holds its credits while the other ports fill the shared
+                           pool and part of their reserves (at least 4,096 cells), then the load of
+                           bank_worst_rw runs on ports 0 to 6 and port 7 is released to drain
+bank_tail_press            The fill of bank_near_full, then all eight ports start short and long
+                           writes (1 to 128 DWs) in the same cycles for 4,000 cycles, so many
+                           tail-creating writes meet in one matching
+bank_held_fill             The host's and drive 2's partners stop their credits, every port fills
+                           the shared pool, the host streams 512-byte completions to drive 6 at
+                           link rate while the drives fill their reserves to the last cells, with
+                           every PHY's beats on the same cycles; then all drains
+========================== ===========================================================================
+
+5.2.5 Ordering and Queues
+-------------------------
+
+These tests check the ordering rules, the queue manager and the posted barrier
+of broadcast copies. The tests of the group are listed below.
+
+========================== ===========================================================================
+Test                       Stimulus and check
+========================== ===========================================================================
+order_retarget             64-byte writes with a read as every eighth TLP, from every port p to
+                           port p+1 mod 8, so the ordering checks pick a new watched queue in
+                           cycles with an enqueue to it
+ido_order                  IDO completion from a drive behind its own posted write to the host
 bcast_barrier              Broadcasts between posted writes from port 0 with slow downstream credits
-random_mix_irq             Random traffic with slot events, INTx and status clears
-fc_init1_mismatch          Two InitFC1 with different values in FC_INIT1: the error is logged and
-                           the first advertisement stays in force
-vc_negotiation             VC1 Negotiation Pending while VC1 initializes and after
-fc_init_sets               Order of the InitFC1, InitFC2 and UpdateFC sets each port sends
-vc_tc_map                  TC to VC mapping at the egress with VC1 enabled and disabled
-acs_ctl_writes             ACS Control changes only on writes to its own register
-aer_axi_writes             AER status bits through the management window
-random_mix_irq_s*          ``random_mix_irq`` on further seeds, each of which once found a fault
 bcast_fence                Writes from port 0 to every downstream port just before and after each
                            broadcast, one partner withholding posted credits, a link lost while
                            copies wait: copies follow the earlier writes and precede the later ones
-reset_first_access         Core reset four times in mid-traffic, AXI accesses 0 to 3 cycles after
-                           reset ends beside the first configuration request
-sbr_downstream             Secondary Bus Reset of bridge 4 in mid-traffic, the first write after it
-sbr_upstream               Secondary Bus Reset of bridge 0 in mid-traffic, the first write after it
-link_disable_traffic       Link Disable of bridge 5 in mid-traffic, no Surprise Down logged
-relink_queued              Link lost and regained quickly on a congested port 3, then on port 0:
-                           queued TLPs dropped and counted or completed with UR, none sent after
-                           the relink
-dpc_own_error_msg          The errors that trigger containment send no ERR_FATAL or ERR_NONFATAL,
-                           for each Trigger Enable, with two errors back to back and LinkUp falling
-                           one cycle after a TLP ends
-msg_table                  Every row of the internal function's message table, with its counter
-switch_tlp_drops           Switch-generated messages and completions waiting when port 0 and port 5
-                           lose their links (INT_UP_DROP, INT_CPL_DROP)
-route_corners              ID-routed TLPs to the internal bus, Upstream Forwarding, own-window
-                           requests, requests from below with Bus Master Enable clear
-counter_clear              Byte and stall counters cleared by management writes
-dll_limits                 Ack latency and replay timer limits at two settings each
-completer_hold             Back-to-back configuration and locked reads while port 0 holds
-                           completion credits
-port_arb_weights           Port arbitration shares at equal and unequal weights
 order_wrap_read            A read from port 3 to port 5 waits for non-posted header credits while
                            10,000 one-DW writes from port 3 to port 5 pass it. Once the credits
                            return it leaves once, after every earlier write, and its completion
@@ -211,42 +252,37 @@ qm_contain_sweep           As ``qm_flush_sweep``, with containment of port 5 tri
 qm_all_ports_fetch         One-DW writes at line rate from every port to every other port in turn
 bcast_then_read            Configuration reads and three broadcasts from port 0, then a read and a
                            completion to every downstream port, the copy arriving first at each
-fanin_512                  512-byte writes from seven sources to port 3, then to port 0, each
-                           delivered once and in source order, egress beat use printed
-linkup_traffic             Writes, reads and completions from port 0 streamed to port 4 across four
-                           link-downs and link-ups, each sent in order or counted, reads answered
-err_fwd_full               ERR_COR messages from port 3 while port 0 has no posted credits. The
-                           forwarding queue fills, later messages are dropped and counted, and the
-                           kept ones leave in arrival order once credits return
-intx_busy                  Four upstream INTx wires rise and fall while port 0 has no posted
-                           credits. Changes meet held messages, and every change leaves in order
-msi_busy                   MSIs of four bridges fill the message queue, and a fifth bridge's level
-                           falls and rises while its MSI is held. The Pending Bit is set and both
-                           MSIs leave in order
-acs_redirect_both          P2P Request and Completion Redirect together on one bridge, then cleared
-dpc_release_wait           DPC release while 512-byte writes from four ports still reach the
-                           contained port. Trigger Status reads 0, and containment ends while the
-                           writes go on, within the wait bound of :doc:`interface` 3.7 for the old
-                           writes held at the release. The port then relinks and carries traffic
-axi_stall                  BREADY and RREADY held back by the manager, reads after writes, SLVERR
 bcast_settle_full          Broadcasts behind a port short of posted credits, each first received
                            with a bad LCRC, so settle entries and copy queues fill. Copies leave
                            in fence order once credits return
-rx_framing                 A DLLP slot marked on TLP lanes and a TLP started inside an open TLP,
-                           each a Receiver Error, with the TLPs delivered
+========================== ===========================================================================
+
+Every test from ``order_wrap_read`` to ``qm_contain_sweep`` ends with a probe
+of the credit window of port 5's partner. While the partner holds back its
+releases of one class, the switch must send exactly as many TLPs of that class
+as the partner has header credits, so a credit lost or returned twice by the
+credit gate is seen.
+
+5.2.6 Egress and Cut-Through
+----------------------------
+
+These tests check the egress read engines, cut-through with early ends and
+underruns, port arbitration and VC1 leaving and returning under traffic. The
+tests of the group are listed below.
+
+========================== ===========================================================================
+Test                       Stimulus and check
+========================== ===========================================================================
+egress_linkdown_cut        Egress link-down while a TLP is cut through to it (R13)
+lcrc_cut_through           LCRC failure of a TLP whose copy is already being sent on
+ingress_linkdown_cut       Ingress link-down during cut-through
+port_arb_weights           Port arbitration shares at equal and unequal weights
 stream_1dw                 One-DW writes from port 0 to port 1 with the transmit queue never
                            empty, so the egress shows the issue rate of one queue
 fanout_64b                 64-byte writes from port 0 to ports 1 to 7, each holding one posted
                            header credit until all seven raise their limits in one cycle. The
                            issue rate of every port is measured over a backlog that needs a fetch
                            for each issue
-credit_example_sources     One-DW reads from the seven drives to a host that advertises 0x66
-                           non-posted header credits. Request 102 leaves and request 103 waits
-                           for the UpdateFC
-tx_start_held              The PHY of port 3 holds ready low from an offered TLP start and drops
-                           LinkUp, four times with different down and hold times. The start is
-                           withdrawn without a take, no TLP of the old link is offered on the new
-                           one, and traffic flows again
 vc_leave_issue             VC1 of bridge 5 disabled and enabled again under traffic on both VCs
                            from ports 0 to 2. VC0 goes on, nothing leaves on VC1 meanwhile, held
                            entries leave once VC1 is initialized again, and exactly the two VC1
@@ -258,10 +294,6 @@ vc_leave_issue_s3008       vc_leave_issue on seed 3008, where a TC7 write to por
 egress_short_list          512-byte writes from port 1 that end early, nullified or with a bad
                            LCRC, each with a write behind it, cut through to port 4. No DW past the
                            written count carries data, and each write is delivered once
-empty_port_stream          One-DW writes stream to ports 5 and 4 while each is contained and
-                           released, and later loses LinkUp. The release and the end of the wait
-                           after the fall are held to the bound of :doc:`interface` 3.7 for the
-                           old writes still held
 vc_leave_walk              VC1 disabled on bridges 5 and 3, six times, while five sources keep
                            512-byte VC1 writes and VC0 writes queued for the port and its PHY runs at
                            half rate or holds ready low, so at least four VC1 writes are held in the
@@ -296,26 +328,122 @@ rewind_fetch               A backlog of one-DW writes from port 1 on both VCs dr
                            while a 64-DW write from port 3 to port 2 pauses near its end and
                            underruns. The rewind reaches a queue whose candidate still waits for
                            its link store read, also in the cycle of the answer
-bank_worst_rw              All eight ports write at link rate to rotating destinations, 512-byte
-                           writes and then a 64 and 512-byte mix, so every ingress writes and every
-                           egress reads each cycle. No port may count a write wait (WRITE_WAIT)
-bank_near_full             Port 7's partner holds its credits while the other ports fill the shared
-                           pool and part of their reserves (at least 4,096 cells), then the load of
-                           bank_worst_rw runs on ports 0 to 6 and port 7 is released to drain
-bank_tail_press            The fill of bank_near_full, then all eight ports start short and long
-                           writes (1 to 128 DWs) in the same cycles for 4,000 cycles, so many
-                           tail-creating writes meet in one matching
-bank_held_fill             The host's and drive 2's partners stop their credits, every port fills
-                           the shared pool, the host streams 512-byte completions to drive 6 at
-                           link rate while the drives fill their reserves to the last cells, with
-                           every PHY's beats on the same cycles; then all drains
 ========================== ===========================================================================
 
-Every test from ``order_wrap_read`` to ``qm_contain_sweep`` ends with a probe
-of the credit window of port 5's partner. While the partner holds back its
-releases of one class, the switch must send exactly as many TLPs of that class
-as the partner has header credits, so a credit lost or returned twice by the
-credit gate is seen.
+5.2.7 Errors and Containment
+----------------------------
+
+These tests check AER, error messages and Downstream Port Containment.
+``malformed`` is placed here because a malformed TLP is an error of its ingress
+port. The tests of the group are listed below.
+
+========================== ===========================================================================
+Test                       Stimulus and check
+========================== ===========================================================================
+malformed                  Malformed TLPs of every kind dropped, poisoned TLPs forwarded
+aer_classes                Every AER error class injected once at its port, with status, severity,
+                           first error pointer and header log
+aer_back_to_back           Two errors of a class while the first is unread
+err_messages               ERR messages under every combination of the reporting enables, and
+                           messages from below with Bridge Control SERR# Enable clear and set
+dpc_contain                DPC by each cause with traffic in flight to and from the port, UR and
+                           CA completions of flushed requests, release and relink
+random_mix_err             Random traffic with error injection and DPC events
+aer_axi_writes             AER status bits through the management window
+dpc_own_error_msg          The errors that trigger containment send no ERR_FATAL or ERR_NONFATAL,
+                           for each Trigger Enable, with two errors back to back and LinkUp falling
+                           one cycle after a TLP ends
+err_fwd_full               ERR_COR messages from port 3 while port 0 has no posted credits. The
+                           forwarding queue fills, later messages are dropped and counted, and the
+                           kept ones leave in arrival order once credits return
+dpc_release_wait           DPC release while 512-byte writes from four ports still reach the
+                           contained port. Trigger Status reads 0, and containment ends while the
+                           writes go on, within the wait bound of :doc:`interface` 3.7 for the old
+                           writes held at the release. The port then relinks and carries traffic
+empty_port_stream          One-DW writes stream to ports 5 and 4 while each is contained and
+                           released, and later loses LinkUp. The release and the end of the wait
+                           after the fall are held to the bound of :doc:`interface` 3.7 for the
+                           old writes still held
+========================== ===========================================================================
+
+5.2.8 Interrupts, Hot-Plug and Messages
+---------------------------------------
+
+These tests check the hot-plug slots, MSI, INTx aggregation and the internal
+function's messages. The tests of the group are listed below.
+
+========================== ===========================================================================
+Test                       Stimulus and check
+========================== ===========================================================================
+hp_slot_events             Every slot event with its status bit, MSI or INTx and clearing
+hp_power                   Power good late, never and lost, power fault while powering, a card
+                           pulled while powering, a second command while powering
+hp_surprise_removal        Card pulled under traffic, with and without DPC
+msi_mask                   Slot and MSI registers, masking, pending bits and the no-second-message
+                           rule
+intx_swizzle               Every wire of every port, three ports on one upstream wire in every order,
+                           link-down in between
+pme_turn_off               PME_Turn_Off with all links up, one down, and one going down before its
+                           PME_TO_Ack
+random_mix_irq             Random traffic with slot events, INTx and status clears
+random_mix_irq_s*          ``random_mix_irq`` on further seeds, each of which once found a fault
+msg_table                  Every row of the internal function's message table, with its counter
+intx_busy                  Four upstream INTx wires rise and fall while port 0 has no posted
+                           credits. Changes meet held messages, and every change leaves in order
+msi_busy                   MSIs of four bridges fill the message queue, and a fifth bridge's level
+                           falls and rises while its MSI is held. The Pending Bit is set and both
+                           MSIs leave in order
+========================== ===========================================================================
+
+5.2.9 Resets and Link Events
+----------------------------
+
+These tests check core and Secondary Bus Resets, Link Disable and link-down and
+link-up in mid-traffic. The tests of the group are listed below.
+
+========================== ===========================================================================
+Test                       Stimulus and check
+========================== ===========================================================================
+reset_traffic              Core reset in mid-traffic, an AXI access in the first cycle after it
+upstream_linkdown          Port 0 link-down, ``link_disable_o`` on ports 1 to 7, links recover
+upstream_linkdown_flight   Port 0 link-down with completions in flight (R14)
+reset_first_access         Core reset four times in mid-traffic, AXI accesses 0 to 3 cycles after
+                           reset ends beside the first configuration request
+sbr_downstream             Secondary Bus Reset of bridge 4 in mid-traffic, the first write after it
+sbr_upstream               Secondary Bus Reset of bridge 0 in mid-traffic, the first write after it
+link_disable_traffic       Link Disable of bridge 5 in mid-traffic, no Surprise Down logged
+relink_queued              Link lost and regained quickly on a congested port 3, then on port 0:
+                           queued TLPs dropped and counted or completed with UR, none sent after
+                           the relink
+switch_tlp_drops           Switch-generated messages and completions waiting when port 0 and port 5
+                           lose their links (INT_UP_DROP, INT_CPL_DROP)
+linkup_traffic             Writes, reads and completions from port 0 streamed to port 4 across four
+                           link-downs and link-ups, each sent in order or counted, reads answered
+tx_start_held              The PHY of port 3 holds ready low from an offered TLP start and drops
+                           LinkUp, four times with different down and hold times. The start is
+                           withdrawn without a take, no TLP of the old link is offered on the new
+                           one, and traffic flows again
+========================== ===========================================================================
+
+5.2.10 Traffic Figures
+----------------------
+
+These tests measure throughput and latency and run the random mixes. The tests
+of the group are listed below.
+
+========================== ===========================================================================
+Test                       Stimulus and check
+========================== ===========================================================================
+throughput                 256-byte writes from every port p to port p+1 mod 8, 20,000 cycles
+latency                    Zero-load latency from the first ingress beat to the first egress beat,
+                           for payloads of 4, 64, 256 and 512 bytes
+throughput_64b             64-byte writes from every port p to port p+1 mod 8, figure only
+lcrc_throughput            Throughput with one TLP in 1,000 given a bad LCRC on every port
+small_write_flood          One-beat writes at line rate on every port
+random_mix                 Random reads, writes and completions on all ports, two seeds
+fanin_512                  512-byte writes from seven sources to port 3, then to port 0, each
+                           delivered once and in source order, egress beat use printed
+========================== ===========================================================================
 
 5.3 Unit Tests
 ==============
@@ -379,8 +507,8 @@ units listed in ``dv/mutants/units.txt``. A fault is killed when its test fails
 on a check, an assertion or the cycle watchdog. A build error or a time-out is
 no kill.
 
-A fault that survives gets a directed test of its own in
-``dv/tests/gsw_tests_mut.svh``, a proof that it changes no output, or a waiver
+A fault that survives gets a directed test of its own in the file of its
+feature group (5.2), a proof that it changes no output, or a waiver
 with a reason in ``dv/mutants/waivers.tsv`` (two at most). The proof,
 ``dv/mutants/prove.sh``, reads the module as written and with the fault, matches
 the nets of the same name except those listed for the row in
