@@ -5,7 +5,7 @@
 /* verilator lint_off IMPURE */
 
 // ============================================================================
-// Directed corner cases
+// Header partition under held credits
 // ============================================================================
 // Reads from drive 3 to a host that withholds non-posted credits. The drive must
 // be stopped by credits before its header partition fills, and its writes still

@@ -315,7 +315,7 @@ task automatic check_cfg_window(input int bridge, input int offset);
 endtask
 
 // ============================================================================
-// Target measurements
+// Permutation load
 // ============================================================================
 // Each port sends 256-byte writes to port (p + 1) mod 8, with queues kept full
 task automatic permutation_load(input int unsigned cycles, input int shift = 1);

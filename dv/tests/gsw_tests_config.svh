@@ -323,7 +323,7 @@ task automatic test_axi_access();
 endtask
 
 // ============================================================================
-// Directed corner cases
+// VC1 completions and enable
 // ============================================================================
 // A 512-byte completion on VC1 reaches the host
 task automatic test_vc1_cpl512();

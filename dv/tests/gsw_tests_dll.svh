@@ -40,7 +40,7 @@ task automatic test_lcrc_replay();
 endtask
 
 // ============================================================================
-// Directed corner cases
+// Late Acks
 // ============================================================================
 // The permutation load with every partner acknowledging 1 us late
 task automatic test_replay_window();

@@ -5,7 +5,7 @@
 /* verilator lint_off IMPURE */
 
 // ============================================================================
-// Target measurements
+// Ordering checks on new watched queues
 // ============================================================================
 // 64-byte writes with a read every eighth TLP, from every port to its
 // neighbour. Each source enqueues nearly every cycle, so the ordering checks
@@ -30,7 +30,7 @@ task automatic test_order_retarget();
 endtask
 
 // ============================================================================
-// Directed corner cases
+// IDO completion behind a posted write
 // ============================================================================
 // An IDO completion from drive 3:0.0 must not pass that drive's earlier posted
 // write to the host while the upstream port is short of posted credits

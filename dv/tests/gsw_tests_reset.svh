@@ -53,7 +53,7 @@ task automatic test_reset_traffic();
 endtask
 
 // ============================================================================
-// Directed corner cases
+// Upstream link-down
 // ============================================================================
 // Upstream link-down: the switch disables the downstream links, the partners reset,
 // and everything comes back to DL_Active

@@ -172,7 +172,7 @@ task automatic test_lcrc_throughput();
 endtask
 
 // ============================================================================
-// Directed corner cases
+// Small write flood
 // ============================================================================
 // One-DW writes at line rate on every port
 task automatic test_small_write_flood();
