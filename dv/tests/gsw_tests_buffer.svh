@@ -623,7 +623,7 @@ function automatic void held_class(input held_kind_e kind, output int vc, output
     HELD_WRITE_VC1: begin vc = 1; cls = int'(CLASS_P);   end
     HELD_CPL:       begin vc = 0; cls = int'(CLASS_CPL); end
     HELD_CPL_VC1:   begin vc = 1; cls = int'(CLASS_CPL); end
-    default:        begin vc = 0; cls = int'(CLASS_NP);  end
+    default:               begin vc = 0; cls = int'(CLASS_NP);  end
   endcase
 endfunction
 
@@ -677,7 +677,7 @@ function automatic gsw_tlp held_make(input int port, input held_kind_e kind, inp
                     next_tag(port), payload_seed);
       payload_seed += 32'h0001_0003;
     end
-    default: begin
+    default:               begin
       tlp = tlp_completion(source_rid(port), STATUS_SC, source_rid(target), next_tag(port),
                            7'h0, 12'(bytes), pattern(bytes / 4, payload_seed), tc);
       payload_seed += 32'h0001_0003;
@@ -870,12 +870,12 @@ endtask
 task automatic gsw_run_buffer_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "hdr_partition":      `GSW_TEST(test_hdr_partition())
-    "linkdown_congestion":`GSW_TEST(test_linkdown_congestion())
-    "bank_worst_rw":      `GSW_TEST(test_bank_worst_rw())
-    "bank_near_full":     `GSW_TEST(test_bank_near_full())
-    "bank_tail_press":    `GSW_TEST(test_bank_tail_press())
-    "bank_held_fill":     `GSW_TEST(test_bank_held_fill())
-    default:              found = 1'b0;
+    "hdr_partition":       `GSW_TEST(test_hdr_partition())
+    "linkdown_congestion": `GSW_TEST(test_linkdown_congestion())
+    "bank_worst_rw":       `GSW_TEST(test_bank_worst_rw())
+    "bank_near_full":      `GSW_TEST(test_bank_near_full())
+    "bank_tail_press":     `GSW_TEST(test_bank_tail_press())
+    "bank_held_fill":      `GSW_TEST(test_bank_held_fill())
+    default:               found = 1'b0;
   endcase
 endtask

@@ -24,9 +24,7 @@ localparam int        CFG_VC1_CTRL     = 'h120;
 localparam bit [7:0]  VC1_TCS          = 8'h80;
 
 localparam logic [15:0] AXI_ID           = 16'h0000;
-
 localparam logic [15:0] AXI_SCRATCH      = 16'h0008;
-
 localparam logic [15:0] AXI_INT_UR_CPL   = 16'h0024;
 localparam logic [15:0] AXI_INT_P_DROP   = 16'h0028;
 localparam logic [15:0] AXI_PORT_BASE    = 16'h1000;
@@ -350,7 +348,6 @@ endfunction
 // Registers and codes
 // ============================================================================
 localparam int        CFG_SLOT_CTL    = 'h58;
-
 localparam int        CFG_DPC_STATUS  = 'h1A8;
 
 localparam bit [31:0] CMD_DEFAULT     = 32'h0000_0006;
@@ -363,7 +360,6 @@ localparam bit [7:0]  CODE_PME_TO_ACK    = 8'h1B;
 localparam bit [7:0]  CODE_VENDOR_1      = 8'h7F;
 
 localparam logic [15:0] AXI_INT_MSG_BCAST  = 16'h0030;
-
 localparam logic [15:0] AXI_INT_MSG_DROP   = 16'h0044;
 localparam logic [15:0] AXI_INT_BCAST_DROP = 16'h0048;
 
@@ -537,14 +533,11 @@ endtask
 // ============================================================================
 localparam int          CFG_DEV_CTL      = 'h48;
 localparam int          CFG_AER_UNC_STS  = 'h144;
-
 localparam int          CFG_AER_COR_STS  = 'h150;
-
 localparam int          CFG_ACS_CTL      = 'h184;
 localparam int          CFG_DPC_CTL      = 'h1A4;
 localparam int          CFG_DPC_STS      = 'h1A8;
 localparam logic [15:0] AXI_INT_CA_CPL   = 16'h0040;
-
 localparam logic [15:0] PORT_POSTED_DROP = 16'h0078;
 localparam logic [15:0] PORT_CPL_DROP    = 16'h007C;
 localparam bit   [7:0]  FOREIGN_BUS      = 8'h70;
@@ -751,7 +744,6 @@ endfunction
 localparam logic [15:0] AXI_REPLAY_LIMIT   = 16'h0014;
 localparam logic [15:0] AXI_COUNTER_FIRST  = 16'h0020;
 localparam logic [15:0] AXI_COUNTER_LAST   = 16'h0050;
-
 localparam logic [15:0] PORT_ARB           = 16'h0008;
 localparam logic [15:0] PORT_COUNTER_FIRST = 16'h0040;
 localparam logic [15:0] PORT_COUNTER_LAST  = 16'h0058;
@@ -819,7 +811,6 @@ endtask
 localparam logic [15:0] AXI_COUNTER_CLEAR  = 16'h001C;
 localparam logic [15:0] PORT_TLP_RX        = 16'h0040;
 localparam logic [15:0] PORT_TLP_TX        = 16'h0044;
-
 localparam logic [15:0] PORT_STALL_FIRST   = 16'h0060;
 
 function automatic logic [15:0] port_register(input int port, input logic [15:0] offset);

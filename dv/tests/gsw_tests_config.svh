@@ -8,7 +8,6 @@
 // Plan of addresses and IDs
 // ============================================================================
 localparam logic [15:0] AXI_VERSION      = 16'h0004;
-
 localparam logic [15:0] AXI_LINK_SUMMARY = 16'h000C;
 localparam logic [15:0] AXI_INT_CFG_CPL  = 16'h0020;
 
@@ -691,7 +690,6 @@ endtask
 // Counters and COUNTER_CLEAR
 // ============================================================================
 localparam logic [15:0] PORT_NAK_TX        = 16'h0054;
-
 localparam logic [15:0] PORT_WRITE_WAIT    = 16'h0080;
 
 task automatic expect_counters_zero(input string step);
@@ -823,23 +821,23 @@ endtask
 task automatic gsw_run_config_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "enum_config":      `GSW_TEST(test_enum_config())
-    "mem_write":        `GSW_TEST(test_mem_write())
-    "mem_read":         `GSW_TEST(test_mem_read())
-    "unsupported":      `GSW_TEST(test_unsupported())
-    "axi_access":       `GSW_TEST(test_axi_access())
-    "vc1_cpl512":       `GSW_TEST(test_vc1_cpl512())
-    "vc1_enable_load":  `GSW_TEST(test_vc1_enable_load())
-    "acs_checks":       `GSW_TEST(test_acs_checks())
-    "ecrc_digest":      `GSW_TEST(test_ecrc_digest())
-    "vc_negotiation":   `GSW_TEST(test_vc_negotiation())
-    "vc_tc_map":        `GSW_TEST(test_vc_tc_map())
-    "acs_ctl_writes":   `GSW_TEST(test_acs_ctl_writes())
-    "route_corners":    `GSW_TEST(test_route_corners())
-    "counter_clear":    `GSW_TEST(test_counter_clear())
-    "completer_hold":   `GSW_TEST(test_completer_hold())
-    "acs_redirect_both":`GSW_TEST(test_acs_redirect_both())
-    "axi_stall":        `GSW_TEST(test_axi_stall())
-    default:            found = 1'b0;
+    "enum_config":       `GSW_TEST(test_enum_config())
+    "mem_write":         `GSW_TEST(test_mem_write())
+    "mem_read":          `GSW_TEST(test_mem_read())
+    "unsupported":       `GSW_TEST(test_unsupported())
+    "axi_access":        `GSW_TEST(test_axi_access())
+    "vc1_cpl512":        `GSW_TEST(test_vc1_cpl512())
+    "vc1_enable_load":   `GSW_TEST(test_vc1_enable_load())
+    "acs_checks":        `GSW_TEST(test_acs_checks())
+    "ecrc_digest":       `GSW_TEST(test_ecrc_digest())
+    "vc_negotiation":    `GSW_TEST(test_vc_negotiation())
+    "vc_tc_map":         `GSW_TEST(test_vc_tc_map())
+    "acs_ctl_writes":    `GSW_TEST(test_acs_ctl_writes())
+    "route_corners":     `GSW_TEST(test_route_corners())
+    "counter_clear":     `GSW_TEST(test_counter_clear())
+    "completer_hold":    `GSW_TEST(test_completer_hold())
+    "acs_redirect_both": `GSW_TEST(test_acs_redirect_both())
+    "axi_stall":         `GSW_TEST(test_axi_stall())
+    default:             found = 1'b0;
   endcase
 endtask

@@ -209,7 +209,7 @@ function automatic void initfc_seen(input int port, input dllp_info_t info);
       initfc2_sent[port][vc]  = '0;
       initfc2_phase[port][vc] = 1'b0;
     end
-    default: ;
+    default:                  ;
   endcase
 endfunction
 
@@ -304,12 +304,12 @@ endtask
 task automatic gsw_run_credit_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "credit_example":        `GSW_TEST(test_credit_example())
-    "credit_backpressure":   `GSW_TEST(test_credit_backpressure())
-    "rx_overflow":           `GSW_TEST(test_rx_overflow())
-    "fc_init_sets":          `GSW_TEST(test_fc_init_sets())
-    "fc_init1_mismatch":     `GSW_TEST(test_fc_init1_mismatch())
-    "credit_example_sources":`GSW_TEST(test_credit_example_sources())
-    default:                 found = 1'b0;
+    "credit_example":         `GSW_TEST(test_credit_example())
+    "credit_backpressure":    `GSW_TEST(test_credit_backpressure())
+    "rx_overflow":            `GSW_TEST(test_rx_overflow())
+    "fc_init_sets":           `GSW_TEST(test_fc_init_sets())
+    "fc_init1_mismatch":      `GSW_TEST(test_fc_init1_mismatch())
+    "credit_example_sources": `GSW_TEST(test_credit_example_sources())
+    default:                  found = 1'b0;
   endcase
 endtask

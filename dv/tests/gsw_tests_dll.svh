@@ -310,11 +310,11 @@ endtask
 task automatic gsw_run_dll_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "lcrc_replay":            `GSW_TEST(test_lcrc_replay())
-    "replay_window":          `GSW_TEST(test_replay_window())
-    "replay_timeout_nak_held":`GSW_TEST(test_replay_timeout_nak_held())
-    "dll_limits":             `GSW_TEST(test_dll_limits())
-    "rx_framing":             `GSW_TEST(test_rx_framing())
-    default:                  found = 1'b0;
+    "lcrc_replay":             `GSW_TEST(test_lcrc_replay())
+    "replay_window":           `GSW_TEST(test_replay_window())
+    "replay_timeout_nak_held": `GSW_TEST(test_replay_timeout_nak_held())
+    "dll_limits":              `GSW_TEST(test_dll_limits())
+    "rx_framing":              `GSW_TEST(test_rx_framing())
+    default:                   found = 1'b0;
   endcase
 endtask

@@ -2175,21 +2175,21 @@ endtask
 task automatic gsw_run_egress_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "egress_linkdown_cut": `GSW_TEST(test_egress_linkdown_cut())
-    "lcrc_cut_through":    `GSW_TEST(test_lcrc_cut_through())
-    "ingress_linkdown_cut":`GSW_TEST(test_ingress_linkdown_cut())
-    "port_arb_weights":    `GSW_TEST(test_port_arb_weights())
-    "stream_1dw":          `GSW_TEST(test_stream_1dw())
-    "fanout_64b":          `GSW_TEST(test_fanout_64b())
-    "vc_leave_issue":      `GSW_TEST(test_vc_leave_issue())
-    "egress_short_list":   `GSW_TEST(test_egress_short_list())
-    "vc_leave_walk":       `GSW_TEST(test_vc_leave_walk())
-    "queue_issue_rate":    `GSW_TEST(test_queue_issue_rate())
-    "underrun_backlog":    `GSW_TEST(test_underrun_backlog())
-    "short_list_chase":    `GSW_TEST(test_short_list_chase())
-    "lcrc_cell_edge":      `GSW_TEST(test_lcrc_cell_edge())
-    "rewind_fetch":        `GSW_TEST(test_rewind_fetch())
-    "short_list_pair":     `GSW_TEST(test_short_list_pair())
-    default:               found = 1'b0;
+    "egress_linkdown_cut":  `GSW_TEST(test_egress_linkdown_cut())
+    "lcrc_cut_through":     `GSW_TEST(test_lcrc_cut_through())
+    "ingress_linkdown_cut": `GSW_TEST(test_ingress_linkdown_cut())
+    "port_arb_weights":     `GSW_TEST(test_port_arb_weights())
+    "stream_1dw":           `GSW_TEST(test_stream_1dw())
+    "fanout_64b":           `GSW_TEST(test_fanout_64b())
+    "vc_leave_issue":       `GSW_TEST(test_vc_leave_issue())
+    "egress_short_list":    `GSW_TEST(test_egress_short_list())
+    "vc_leave_walk":        `GSW_TEST(test_vc_leave_walk())
+    "queue_issue_rate":     `GSW_TEST(test_queue_issue_rate())
+    "underrun_backlog":     `GSW_TEST(test_underrun_backlog())
+    "short_list_chase":     `GSW_TEST(test_short_list_chase())
+    "lcrc_cell_edge":       `GSW_TEST(test_lcrc_cell_edge())
+    "rewind_fetch":         `GSW_TEST(test_rewind_fetch())
+    "short_list_pair":      `GSW_TEST(test_short_list_pair())
+    default:                found = 1'b0;
   endcase
 endtask

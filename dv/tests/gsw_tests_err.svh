@@ -61,9 +61,7 @@ endtask
 // ============================================================================
 localparam int          CFG_AER_UNC_MASK = 'h148;
 localparam int          CFG_AER_UNC_SEV  = 'h14C;
-
 localparam int          CFG_AER_COR_MASK = 'h154;
-
 localparam logic [15:0] AXI_INT_FWD_DROP = 16'h004C;
 
 // ============================================================================
@@ -1024,17 +1022,17 @@ endtask
 task automatic gsw_run_err_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "malformed":        `GSW_TEST(test_malformed())
-    "aer_classes":      `GSW_TEST(test_aer_classes())
-    "aer_back_to_back": `GSW_TEST(test_aer_back_to_back())
-    "err_messages":     `GSW_TEST(test_err_messages())
-    "dpc_contain":      `GSW_TEST(test_dpc_contain())
-    "random_mix_err":   `GSW_TEST(test_random_mix_err())
-    "aer_axi_writes":   `GSW_TEST(test_aer_axi_writes())
-    "dpc_own_error_msg":`GSW_TEST(test_dpc_own_error_msg())
-    "err_fwd_full":     `GSW_TEST(test_err_fwd_full())
-    "dpc_release_wait": `GSW_TEST(test_dpc_release_wait())
-    "empty_port_stream":`GSW_TEST(test_empty_port_stream())
-    default:            found = 1'b0;
+    "malformed":         `GSW_TEST(test_malformed())
+    "aer_classes":       `GSW_TEST(test_aer_classes())
+    "aer_back_to_back":  `GSW_TEST(test_aer_back_to_back())
+    "err_messages":      `GSW_TEST(test_err_messages())
+    "dpc_contain":       `GSW_TEST(test_dpc_contain())
+    "random_mix_err":    `GSW_TEST(test_random_mix_err())
+    "aer_axi_writes":    `GSW_TEST(test_aer_axi_writes())
+    "dpc_own_error_msg": `GSW_TEST(test_dpc_own_error_msg())
+    "err_fwd_full":      `GSW_TEST(test_err_fwd_full())
+    "dpc_release_wait":  `GSW_TEST(test_dpc_release_wait())
+    "empty_port_stream": `GSW_TEST(test_empty_port_stream())
+    default:             found = 1'b0;
   endcase
 endtask

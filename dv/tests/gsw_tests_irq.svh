@@ -1014,16 +1014,16 @@ endtask
 task automatic gsw_run_irq_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "hp_slot_events":     `GSW_TEST(test_hp_slot_events())
-    "hp_power":           `GSW_TEST(test_hp_power())
-    "hp_surprise_removal":`GSW_TEST(test_hp_surprise_removal())
-    "msi_mask":           `GSW_TEST(test_msi_mask())
-    "intx_swizzle":       `GSW_TEST(test_intx_swizzle())
-    "pme_turn_off":       `GSW_TEST(test_pme_turn_off())
-    "random_mix_irq":     `GSW_TEST(test_random_mix_irq())
-    "msg_table":          `GSW_TEST(test_msg_table())
-    "intx_busy":          `GSW_TEST(test_intx_busy())
-    "msi_busy":           `GSW_TEST(test_msi_busy())
-    default:              found = 1'b0;
+    "hp_slot_events":      `GSW_TEST(test_hp_slot_events())
+    "hp_power":            `GSW_TEST(test_hp_power())
+    "hp_surprise_removal": `GSW_TEST(test_hp_surprise_removal())
+    "msi_mask":            `GSW_TEST(test_msi_mask())
+    "intx_swizzle":        `GSW_TEST(test_intx_swizzle())
+    "pme_turn_off":        `GSW_TEST(test_pme_turn_off())
+    "random_mix_irq":      `GSW_TEST(test_random_mix_irq())
+    "msg_table":           `GSW_TEST(test_msg_table())
+    "intx_busy":           `GSW_TEST(test_intx_busy())
+    "msi_busy":            `GSW_TEST(test_msi_busy())
+    default:               found = 1'b0;
   endcase
 endtask

@@ -298,7 +298,7 @@ function automatic gsw_tlp order_request(input tlp_class_e cls, input int source
   case (cls)
     CLASS_P:  return make_write(source, target, 1);
     CLASS_NP: return tlp_mem_read(target_address(target, 1), 1, source_rid(source), tag);
-    default:  return tlp_completion(source_rid(source), STATUS_SC, source_rid(target), tag, 7'h0,
+    default:              return tlp_completion(source_rid(source), STATUS_SC, source_rid(target), tag, 7'h0,
                                     12'd4, pattern(1, {24'h0C_DE00, tag}));
   endcase
 endfunction
@@ -551,7 +551,7 @@ task automatic enqueue_shape(input int shape);
       partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 1));
     end
     2: partners[ORDER_SOURCE].send(make_write(ORDER_SOURCE, ORDER_TARGET, 64));
-    default: partners[ORDER_SOURCE].send(make_read(ORDER_SOURCE, ORDER_TARGET, 1));
+    default:              partners[ORDER_SOURCE].send(make_read(ORDER_SOURCE, ORDER_TARGET, 1));
   endcase
 endtask
 
@@ -848,23 +848,23 @@ endtask
 task automatic gsw_run_order_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "ido_order":         `GSW_TEST(test_ido_order())
-    "bcast_barrier":     `GSW_TEST(test_bcast_barrier())
-    "order_retarget":    `GSW_TEST(test_order_retarget())
-    "bcast_fence":       `GSW_TEST(test_bcast_fence())
-    "order_wrap_read":   `GSW_TEST(test_order_wrap_read())
-    "order_wrap_reads":  `GSW_TEST(test_order_wrap_reads())
-    "order_wrap_cpl":    `GSW_TEST(test_order_wrap_cpl())
-    "order_wrap_stale":  `GSW_TEST(test_order_wrap_stale())
-    "order_wrap_queued": `GSW_TEST(test_order_wrap_queued())
-    "order_pairs":       `GSW_TEST(test_order_pairs())
-    "qm_enqueue_sweep":  `GSW_TEST(test_qm_enqueue_sweep())
-    "qm_underrun_rewind":`GSW_TEST(test_qm_underrun_rewind())
-    "qm_flush_sweep":    `GSW_TEST(test_qm_flush_sweep())
-    "qm_contain_sweep":  `GSW_TEST(test_qm_contain_sweep())
-    "qm_all_ports_fetch":`GSW_TEST(test_qm_all_ports_fetch())
-    "bcast_then_read":   `GSW_TEST(test_bcast_then_read())
-    "bcast_settle_full": `GSW_TEST(test_bcast_settle_full())
-    default:             found = 1'b0;
+    "ido_order":          `GSW_TEST(test_ido_order())
+    "bcast_barrier":      `GSW_TEST(test_bcast_barrier())
+    "order_retarget":     `GSW_TEST(test_order_retarget())
+    "bcast_fence":        `GSW_TEST(test_bcast_fence())
+    "order_wrap_read":    `GSW_TEST(test_order_wrap_read())
+    "order_wrap_reads":   `GSW_TEST(test_order_wrap_reads())
+    "order_wrap_cpl":     `GSW_TEST(test_order_wrap_cpl())
+    "order_wrap_stale":   `GSW_TEST(test_order_wrap_stale())
+    "order_wrap_queued":  `GSW_TEST(test_order_wrap_queued())
+    "order_pairs":        `GSW_TEST(test_order_pairs())
+    "qm_enqueue_sweep":   `GSW_TEST(test_qm_enqueue_sweep())
+    "qm_underrun_rewind": `GSW_TEST(test_qm_underrun_rewind())
+    "qm_flush_sweep":     `GSW_TEST(test_qm_flush_sweep())
+    "qm_contain_sweep":   `GSW_TEST(test_qm_contain_sweep())
+    "qm_all_ports_fetch": `GSW_TEST(test_qm_all_ports_fetch())
+    "bcast_then_read":    `GSW_TEST(test_bcast_then_read())
+    "bcast_settle_full":  `GSW_TEST(test_bcast_settle_full())
+    default:              found = 1'b0;
   endcase
 endtask

@@ -283,7 +283,6 @@ localparam logic [15:0] PORT_VC_ARB        = 16'h0004;
 
 localparam int        CFG_LINK_CTL     = 'h50;
 localparam bit [31:0] LINK_CTL_DISABLE = 32'h0000_0010;
-
 localparam bit [15:0] SLOT_IND_SET     = 16'h0240;
 
 // ============================================================================
@@ -957,17 +956,17 @@ endtask
 task automatic gsw_run_reset_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "reset_traffic":           `GSW_TEST(test_reset_traffic())
-    "upstream_linkdown":       `GSW_TEST(test_upstream_linkdown())
-    "upstream_linkdown_flight":`GSW_TEST(test_upstream_linkdown_flight())
-    "reset_first_access":      `GSW_TEST(test_reset_first_access())
-    "sbr_downstream":          `GSW_TEST(test_sbr_downstream())
-    "sbr_upstream":            `GSW_TEST(test_sbr_upstream())
-    "link_disable_traffic":    `GSW_TEST(test_link_disable_traffic())
-    "relink_queued":           `GSW_TEST(test_relink_queued())
-    "switch_tlp_drops":        `GSW_TEST(test_switch_tlp_drops())
-    "linkup_traffic":          `GSW_TEST(test_linkup_traffic())
-    "tx_start_held":           `GSW_TEST(test_tx_start_held())
-    default:                   found = 1'b0;
+    "reset_traffic":            `GSW_TEST(test_reset_traffic())
+    "upstream_linkdown":        `GSW_TEST(test_upstream_linkdown())
+    "upstream_linkdown_flight": `GSW_TEST(test_upstream_linkdown_flight())
+    "reset_first_access":       `GSW_TEST(test_reset_first_access())
+    "sbr_downstream":           `GSW_TEST(test_sbr_downstream())
+    "sbr_upstream":             `GSW_TEST(test_sbr_upstream())
+    "link_disable_traffic":     `GSW_TEST(test_link_disable_traffic())
+    "relink_queued":            `GSW_TEST(test_relink_queued())
+    "switch_tlp_drops":         `GSW_TEST(test_switch_tlp_drops())
+    "linkup_traffic":           `GSW_TEST(test_linkup_traffic())
+    "tx_start_held":            `GSW_TEST(test_tx_start_held())
+    default:                    found = 1'b0;
   endcase
 endtask

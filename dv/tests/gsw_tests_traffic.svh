@@ -306,14 +306,14 @@ endtask
 task automatic gsw_run_traffic_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "throughput":       `GSW_TEST(test_throughput())
-    "latency":          `GSW_TEST(test_latency())
-    "lcrc_throughput":  `GSW_TEST(test_lcrc_throughput())
-    "small_write_flood":`GSW_TEST(test_small_write_flood())
-    "random_mix":       `GSW_TEST(test_random_mix())
-    "random_mix_2":     `GSW_TEST(test_random_mix())
-    "throughput_64b":   `GSW_TEST(test_throughput_64b())
-    "fanin_512":        `GSW_TEST(test_fanin_512())
-    default:            found = 1'b0;
+    "throughput":        `GSW_TEST(test_throughput())
+    "latency":           `GSW_TEST(test_latency())
+    "lcrc_throughput":   `GSW_TEST(test_lcrc_throughput())
+    "small_write_flood": `GSW_TEST(test_small_write_flood())
+    "random_mix":        `GSW_TEST(test_random_mix())
+    "random_mix_2":      `GSW_TEST(test_random_mix())
+    "throughput_64b":    `GSW_TEST(test_throughput_64b())
+    "fanin_512":         `GSW_TEST(test_fanin_512())
+    default:             found = 1'b0;
   endcase
 endtask
