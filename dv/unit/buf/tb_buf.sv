@@ -165,6 +165,9 @@ module tb_buf;
   int read_bank [NUM_PORTS];
   bit write_track;
 
+  // Lost reads counted while the free banks are held
+  bit wait_watch;
+
   // Cycles with eight writes and eight reads on distinct banks
   int rw_run;
   int rw_best;
@@ -416,7 +419,7 @@ module tb_buf;
     if (id != NO_TLP) begin
       if (tlps[id].cells == 0) begin
         desc_now = 1'b1;
-      end else if ($urandom_range(99) < src_rate) begin
+      end else if ($urandom_range(99) < src_rate && write_allowed(s)) begin
         k = tlps[id].driven;
         nxt_cell[s].valid = 1'b1;
         nxt_cell[s].first = (k == 0);
@@ -1008,6 +1011,9 @@ module tb_buf;
       end
       for (int e = 0; e < NUM_ENGINES; e++) begin
         observe_engine(e);
+      end
+      if (wait_watch) begin
+        observe_read_wait();
       end
       check_backing();
 
@@ -1721,6 +1727,7 @@ module tb_buf;
       "match_worst":     test_match_worst();
       "banks_nine_full": test_banks_nine_full();
       "fill_and_drain":  test_fill_and_drain();
+      "read_wait_bound": test_read_wait_bound();
 
       default: begin
         fail($sformatf("unknown test %s", test_name));
@@ -1730,5 +1737,9 @@ module tb_buf;
     final_checks();
     finish_test();
   end
+
+  // Its processes come after the main block, which keeps the random streams
+  // of the other tests
+  `include "tb_buf_wait.svh"
 
 endmodule

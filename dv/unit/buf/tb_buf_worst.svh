@@ -175,7 +175,8 @@
     PLAN_MIXED,
     PLAN_STEER,
     PLAN_NINE,
-    PLAN_ROTATE
+    PLAN_ROTATE,
+    PLAN_WAIT
   } plan_e;
 
   typedef enum int {
@@ -365,14 +366,17 @@
       PLAN_MIXED: set = worst_set();
       PLAN_STEER: for (int i = 0; i < open_banks.size(); i++) set[open_banks[i]] = 1'b1;
       PLAN_NINE:  set = nine_set();
+      PLAN_WAIT:  set = wait_set(banks);
       default:    for (int e = 0; e < NUM_PORTS; e++) set[(e + cyc) % NUM_BANKS] = 1'b1;
     endcase
     plan_last      = set;
     plan_hist[cyc] = set;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (set[b]) banks.push_back(b);
+    if (plan_mode != PLAN_WAIT) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (set[b]) banks.push_back(b);
+      end
+      shuffle_banks(banks);
     end
-    shuffle_banks(banks);
     for (int e = 0; e < NUM_PORTS; e++) begin
       read_bank[e] = (e < banks.size()) ? banks[e] : -1;
     end

@@ -1,0 +1,512 @@
+// ============================================================================
+// tb_buf_wait.svh : reads that lose their bank to waiting writes
+// ============================================================================
+
+  // --------------------------------------------------------------------------
+  // Limits
+  // --------------------------------------------------------------------------
+  localparam int WAIT_PHASE_CYCLES = 160;
+  localparam int WAIT_FILL_MARGIN  = 2 * NUM_PORTS * MAX_TLP_CELLS;
+  localparam int WAIT_POOL_TLPS    = SHARED_CELLS / NUM_PORTS / MAX_TLP_CELLS - POOL_FILL;
+  localparam int WAIT_WINDOW       = 16;
+
+  // Writes of each paced cycle come from the next sources in turn
+  typedef enum int {
+    PACE_ALTERNATE,
+    PACE_BURST,
+    PACE_PAIR,
+    PACE_GANG,
+    PACE_EVERY
+  } pace_e;
+
+  bit                   paced;
+  pace_e                pace_mode;
+  int                   pace_start;
+  int                   free_count;
+  int                   free_banks [$];
+  logic [NUM_BANKS-1:0] free_set;
+
+  // Reserve items per source
+  int mix_vc  [NUM_PORTS][$];
+  int mix_cls [NUM_PORTS][$];
+  int mix_pay [NUM_PORTS][$];
+
+  // Lost reads and their bound
+  int lost_cycles  [NUM_PORTS];
+  int lost_run     [NUM_PORTS];
+  int lost_run_max [NUM_PORTS];
+  int lost_at      [NUM_PORTS][$];
+  int lost_window_max;
+  int lost_total;
+  int read_cycles;
+  int run_most;
+  int window_most;
+  int spread_max;
+  int spread_phase;
+
+  // --------------------------------------------------------------------------
+  // Observation points of the read wait
+  // --------------------------------------------------------------------------
+  logic [NUM_BANKS-1:0]                  row_shown;
+  logic [NUM_BANKS-1:0][ROW_W:0]         free_rows;
+  logic [NUM_PORTS-1:0]                  tail_shown;
+  logic [NUM_PORTS-1:0][BANK_W-1:0]      tail_at;
+  logic                                  write_priority;
+  logic [NUM_PORTS-1:0]                  read_lost;
+  logic [NUM_PORTS-1:0]                  grant_clash;
+  logic                                  bound_applies;
+  logic [WAIT_WINDOW-1:0]                outside_history;
+  logic [NUM_PORTS-1:0][WAIT_WINDOW-1:0] lost_history;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      row_shown[b] = u_dut.row_valid[b];
+      free_rows[b] = u_dut.free_rows[b];
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      tail_shown[p] = u_dut.tail_valid[p];
+      tail_at[p]    = u_dut.tail_bank[p];
+    end
+  end
+
+  // A request is lost when no request for its bank is granted
+  always_comb begin
+    write_priority = |write_wait;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      read_lost[e]   = cell_rd[e].valid;
+      grant_clash[e] = 1'b0;
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        if (cell_rd[other].valid && cell_rd_gnt[other] &&
+            cell_rd[other].addr.bank == cell_rd[e].addr.bank) begin
+          read_lost[e]   = 1'b0;
+          grant_clash[e] = grant_clash[e] || (other != e && cell_rd_gnt[e]);
+        end
+      end
+    end
+  end
+
+  // No refusal can follow a write-priority cycle with eight banks showing a
+  // free row and no two tails in one bank
+  always_comb begin
+    bound_applies = $countones(row_shown) >= NUM_PORTS;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = p + 1; q < NUM_PORTS; q++) begin
+        if (tail_shown[p] && tail_shown[q] && tail_at[p] == tail_at[q]) bound_applies = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outside_history <= '0;
+      lost_history    <= '0;
+    end else begin
+      outside_history <= {outside_history[WAIT_WINDOW-2:0], write_priority && !bound_applies};
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        lost_history[e] <= {lost_history[e][WAIT_WINDOW-2:0], read_lost[e]};
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read wait rules
+  // --------------------------------------------------------------------------
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_read_wait
+    lost_only_to_priority: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_lost[e] |-> write_priority && row_shown[cell_rd[e].addr.bank])
+      else fail($sformatf("engine %0d: read of bank %0d lost outside a write-priority cycle on a bank with a free row",
+                          e, $sampled(cell_rd[e].addr.bank)));
+
+    priority_refuses: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cell_rd[e].valid && write_priority && row_shown[cell_rd[e].addr.bank] |-> !cell_rd_gnt[e])
+      else fail($sformatf("engine %0d: read of bank %0d granted in a write-priority cycle", e,
+                          $sampled(cell_rd[e].addr.bank)));
+
+    one_grant_a_bank: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cell_rd_gnt[e] |-> cell_rd[e].valid && !grant_clash[e])
+      else fail($sformatf("engine %0d: grant without a request or on a bank granted twice", e));
+
+    not_lost_twice: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_lost[e] && bound_applies |=> !read_lost[e])
+      else fail($sformatf("engine %0d: read lost two cycles in a row with the bound in force", e));
+
+    lost_half_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      outside_history == '0 |-> $countones(lost_history[e]) <= (WAIT_WINDOW + 1) / 2)
+      else fail($sformatf("engine %0d: %0d lost read cycles in %0d with the bound in force", e,
+                          $countones($sampled(lost_history[e])), WAIT_WINDOW));
+  end
+
+  // --------------------------------------------------------------------------
+  // Paced writes
+  // --------------------------------------------------------------------------
+  function automatic int pace_writers();
+    case (pace_mode)
+      PACE_PAIR:  return 2 * free_count;
+      PACE_GANG:  return NUM_PORTS;
+      PACE_EVERY: return 1;
+      default:    return free_count;
+    endcase
+  endfunction
+
+  // All eight sources together, at half the rate the free banks take
+  function automatic int gang_period();
+    return (2 * NUM_PORTS + free_count - 1) / free_count;
+  endfunction
+
+  // The writers of slot n are sources n * w to n * w + w - 1, modulo eight
+  function automatic bit write_allowed(int s);
+    int t;
+    int slot;
+    int first;
+    if (!paced) return 1'b1;
+    t = cyc - pace_start;
+    case (pace_mode)
+      PACE_ALTERNATE: begin
+        if (t % 2 != 0) return 1'b0;
+        slot = t / 2;
+      end
+      PACE_BURST: begin
+        if (t % 4 >= 2) return 1'b0;
+        slot = t / 4 * 2 + t % 4;
+      end
+      PACE_PAIR: begin
+        if (t % 4 != 0) return 1'b0;
+        slot = t / 4;
+      end
+      PACE_GANG: begin
+        if (t % gang_period() != 0) return 1'b0;
+        slot = 0;
+      end
+      default: slot = t;
+    endcase
+    first = (slot * pace_writers()) % NUM_PORTS;
+    return (s - first + NUM_PORTS) % NUM_PORTS < pace_writers();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reads: one engine on each bank with free rows, the rest on full banks
+  // --------------------------------------------------------------------------
+  function automatic logic [NUM_BANKS-1:0] wait_set(ref int banks [$]);
+    int                   full [$];
+    logic [NUM_BANKS-1:0] set = '0;
+    banks = free_banks;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!free_set[b]) full.push_back(b);
+    end
+    for (int i = 0; banks.size() < NUM_PORTS; i++) begin
+      banks.push_back(full[(cyc + i) % full.size()]);
+    end
+    foreach (banks[i]) set[banks[i]] = 1'b1;
+    return set;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Lost reads
+  // --------------------------------------------------------------------------
+  function automatic void observe_read_wait();
+    string text;
+    int    spread = free_spread(text);
+    if (trace) begin
+      $display("[%0d] read wait: priority %0b rows shown %04h lost %08b granted %08b bound %0b", cyc,
+               write_priority, row_shown, read_lost, cell_rd_gnt, bound_applies);
+    end
+    read_cycles++;
+    spread_phase = (spread > spread_phase) ? spread : spread_phase;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      if (read_lost[e]) begin
+        lost_cycles[e]++;
+        lost_total++;
+        lost_run[e]++;
+        lost_run_max[e] = (lost_run[e] > lost_run_max[e]) ? lost_run[e] : lost_run_max[e];
+        lost_at[e].push_back(cyc);
+      end else begin
+        lost_run[e] = 0;
+      end
+      while (lost_at[e].size() > 0 && lost_at[e][0] <= cyc - WAIT_WINDOW) begin
+        void'(lost_at[e].pop_front());
+      end
+      if (lost_at[e].size() > lost_window_max) lost_window_max = lost_at[e].size();
+    end
+  endfunction
+
+  function automatic void clear_lost();
+    lost_window_max = 0;
+    read_cycles     = 0;
+    spread_phase    = 0;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      lost_cycles[e]  = 0;
+      lost_run[e]     = 0;
+      lost_run_max[e] = 0;
+      lost_at[e].delete();
+    end
+  endfunction
+
+  // Largest free_rows less the smallest
+  function automatic int free_spread(output string text);
+    int most  = 0;
+    int least = BANK_ROWS;
+    text = "";
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      most  = (int'(free_rows[b]) > most) ? int'(free_rows[b]) : most;
+      least = (int'(free_rows[b]) < least) ? int'(free_rows[b]) : least;
+      text  = {text, $sformatf(" %0d", free_rows[b])};
+    end
+    return most - least;
+  endfunction
+
+  // With no write in flight and no release, free_rows must equal the rows
+  // that no known cell holds
+  function automatic void check_free_rows(string phase);
+    int count [NUM_BANKS];
+    void'(bank_counts(count));
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (int'(free_rows[b]) != BANK_ROWS - count[b]) begin
+        fail($sformatf("%s: bank %0d shows %0d free rows, %0d cells are held there", phase, b,
+                       free_rows[b], count[b]));
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Fill of every bank but the free ones
+  // --------------------------------------------------------------------------
+  function automatic int item_cells(int s, int i);
+    return (mix_pay[s][i] + LANES - 1) / LANES;
+  endfunction
+
+  function automatic void mix_add(int s, int vc, int cls, int pay, int count);
+    for (int i = 0; i < count; i++) begin
+      mix_vc[s].push_back(vc);
+      mix_cls[s].push_back(cls);
+      mix_pay[s].push_back(pay);
+    end
+  endfunction
+
+  // The reserve mix of full_load, shuffled, then its four-cell posted writes
+  // for the paced phases, then its one-cell items for the last rows
+  function automatic void build_mix();
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      mix_add(s, 0, int'(CLASS_P), 36, 32);
+      mix_add(s, 0, int'(CLASS_CPL), 12, 48);
+      mix_add(s, 0, int'(CLASS_CPL), 20, 16);
+      mix_add(s, 1, int'(CLASS_P), 12, 8);
+      mix_add(s, 1, int'(CLASS_CPL), 12, 8);
+      for (int i = mix_vc[s].size() - 1; i > 0; i--) begin
+        int j   = $urandom_range(i);
+        int vc  = mix_vc[s][i];
+        int cls = mix_cls[s][i];
+        int pay = mix_pay[s][i];
+        mix_vc[s][i]  = mix_vc[s][j];
+        mix_cls[s][i] = mix_cls[s][j];
+        mix_pay[s][i] = mix_pay[s][j];
+        mix_vc[s][j]  = vc;
+        mix_cls[s][j] = cls;
+        mix_pay[s][j] = pay;
+      end
+      mix_add(s, 0, int'(CLASS_P), 28, 32);
+      mix_add(s, 0, int'(CLASS_NP), 1, 32);
+      mix_add(s, 1, int'(CLASS_P), 4, 8);
+      mix_add(s, 1, int'(CLASS_CPL), 4, 8);
+    end
+  endfunction
+
+  function automatic void mix_take(int s, int i);
+    script_add(s, mix_vc[s][i], mix_cls[s][i], mix_pay[s][i], 1);
+    src_target[s]++;
+    mix_vc[s].delete(i);
+    mix_cls[s].delete(i);
+    mix_pay[s].delete(i);
+  endfunction
+
+  function automatic int fill_room();
+    int count [NUM_BANKS];
+    int room = 0;
+    void'(bank_counts(count));
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!free_set[b]) room += BANK_ROWS - count[b];
+    end
+    return room;
+  endfunction
+
+  // Reads claim the free banks throughout, so every write of the fill takes
+  // one of the others. The shared pool is filled first with maximum writes,
+  // the reserves then take the mix up to a margin, and the last rows go a
+  // few one-cell items at a time, counted from the known cells.
+  task automatic wait_fill();
+    int count [NUM_BANKS];
+    int quota;
+    int room;
+    string text;
+
+    plan_mode    = PLAN_STEER;
+    open_banks   = free_banks;
+    bank_plan    = 1'b1;
+    bank_reads   = 1'b1;
+    script_mode  = 1'b1;
+    src_gap      = 4;
+    script_every(MAX_PAYLOAD_DW, WAIT_POOL_TLPS);
+    wait_known(40000);
+
+    build_mix();
+    quota = (fill_room() - WAIT_FILL_MARGIN) / NUM_PORTS;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      int taken = 0;
+      while (item_cells(s, 0) > 1 && taken + item_cells(s, 0) <= quota) begin
+        taken += item_cells(s, 0);
+        mix_take(s, 0);
+      end
+    end
+    wait_known(40000);
+
+    forever begin
+      int added = 0;
+      room = fill_room();
+      if (room == 0) break;
+      for (int s = 0; s < NUM_PORTS && added < room; s++) begin
+        for (int i = mix_vc[s].size() - 1; i >= 0; i--) begin
+          if (added + item_cells(s, i) <= room) begin
+            added += item_cells(s, i);
+            mix_take(s, i);
+            break;
+          end
+        end
+      end
+      if (added == 0) begin
+        fail($sformatf("no reserve item fits the last %0d rows", room));
+        finish_test();
+      end
+      wait_known(20000);
+    end
+
+    void'(bank_counts(count));
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!free_set[b] && count[b] != BANK_ROWS) begin
+        fail($sformatf("bank %0d holds %0d cells after the fill", b, count[b]));
+      end
+    end
+    wait_cycles(DRAIN_SETTLE);
+    check_free_rows("fill");
+    spread_max = free_spread(text);
+    $display("[%0d] fill: %0d cells live, free rows by bank%s", cyc, live_cells, text);
+    src_gap = 0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // One paced phase
+  // --------------------------------------------------------------------------
+  task automatic wait_phase(pace_e mode);
+    int    waits_before = stress_waits;
+    int    writes_before = 0;
+    int    writes = 0;
+    int    lost = 0;
+    int    run_max = 0;
+    int    spread;
+    string text;
+
+    for (int s = 0; s < NUM_PORTS; s++) writes_before += src_cells[s];
+    clear_lost();
+    pace_mode  = mode;
+    pace_start = cyc + 1;
+    paced      = 1'b1;
+    wait_watch = 1'b1;
+    wait_cycles(WAIT_PHASE_CYCLES);
+    wait_watch = 1'b0;
+    for (int s = 0; s < NUM_PORTS; s++) writes += src_cells[s];
+    writes -= writes_before;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      lost   += lost_cycles[e];
+      run_max = (lost_run_max[e] > run_max) ? lost_run_max[e] : run_max;
+    end
+    spread     = free_spread(text);
+    spread_max = (spread_phase > spread_max) ? spread_phase : spread_max;
+    run_most   = (run_max > run_most) ? run_max : run_most;
+    window_most = (lost_window_max > window_most) ? lost_window_max : window_most;
+    $display("[%0d] %s: %0d writes, %0d write wait cycles, %0d lost read cycles (%s), longest run %0d, at most %0d in %0d cycles, largest spread %0d, free rows by bank%s",
+             cyc, mode.name(), writes, stress_waits - waits_before, lost, lost_text(), run_max,
+             lost_window_max, WAIT_WINDOW, spread_phase, text);
+    if (stress_waits - waits_before < writes / 2) begin
+      fail($sformatf("%s: only %0d write wait cycles for %0d writes, the free banks were not held",
+                     mode.name(), stress_waits - waits_before, writes));
+    end
+
+    // Alternate writes must show the loss in every other cycle on each free bank
+    if (mode == PACE_ALTERNATE) begin
+      for (int i = 0; i < free_count; i++) begin
+        if (lost_cycles[i] < WAIT_PHASE_CYCLES / 4) begin
+          fail($sformatf("%s: the read of bank %0d lost only %0d cycles", mode.name(),
+                         free_banks[i], lost_cycles[i]));
+        end
+      end
+    end
+  endtask
+
+  function automatic string lost_text();
+    string text = "";
+    for (int i = 0; i < free_count; i++) begin
+      if (i > 0) text = {text, ", "};
+      text = {text, $sformatf("bank %0d: %0d", free_banks[i], lost_cycles[i])};
+    end
+    return text;
+  endfunction
+
+  // ==========================================================================
+  // read_wait_bound
+  // ==========================================================================
+  task automatic test_read_wait_bound();
+    int    phase_items = 0;
+    string text;
+
+    free_count = 1;
+    void'($value$plusargs("FREE_BANKS=%d", free_count));
+    free_set = '0;
+    for (int i = 0; i < free_count; i++) begin
+      free_banks.push_back(i);
+      free_set[i] = 1'b1;
+    end
+
+    // Eight writes refused together on one bank take it one at a time
+    start_write_track();
+    chase_links   = 1'b1;
+    waits_allowed = 1'b1;
+    wait_limit    = NUM_PORTS;
+    hold_fill(POOL_FILL);
+    wait_fill();
+
+    // Items of at most four cells left in the reserves, paced, so no write
+    // creates a tail
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int i = mix_vc[s].size() - 1; i >= 0; i--) begin
+        if (item_cells(s, i) <= GROUP_CELLS) begin
+          mix_take(s, i);
+          phase_items++;
+        end
+      end
+    end
+    $display("[%0d] %0d items left for the paced phases", cyc, phase_items);
+    plan_mode = PLAN_WAIT;
+    stress_on = 1'b1;
+    clear_write_stats();
+    wait_phase(PACE_ALTERNATE);
+    if (free_count > 1) wait_phase(PACE_EVERY);
+    wait_phase(PACE_BURST);
+    wait_phase(PACE_PAIR);
+    if (gang_period() > 2) wait_phase(PACE_GANG);
+
+    // Open TLPs end at the alternate pace, which the free banks take. Unsent
+    // items would take the credits of the reload.
+    pace_mode  = PACE_ALTERNATE;
+    pace_start = cyc + 1;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      src_target[s] = src_sent[s];
+      script_vc[s].delete();
+      script_cls[s].delete();
+      script_pay[s].delete();
+    end
+    wait_known(20000);
+    paced     = 1'b0;
+    stress_on = 1'b0;
+    report_writes("read_wait_bound");
+    $display("FIGURE: read_wait_bound, free rows in %0d of %0d banks, %0d lost read cycles, longest run %0d, at most %0d in %0d cycles, largest spread of free rows %0d",
+             free_count, NUM_BANKS, lost_total, run_most, window_most, WAIT_WINDOW, spread_max);
+    drain_and_reload();
+  endtask
