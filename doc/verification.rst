@@ -329,7 +329,13 @@ and no write may wait and no read be refused. ``match_worst``,
 ``banks_nine_full`` and ``fill_and_drain`` put the write matching under its
 worst cases: eight reads and eight tail-creating writes a cycle, nine banks
 full with the open banks holding other ports' tails, and a buffer filled to
-the last row of every bank. The one-read one-write RAM
+the last row of every bank. ``read_wait_bound`` fills every bank except one,
+two, three or eight of them, which the engines read in every cycle while the
+sources write, and its assertions check when a read loses its bank and the
+bound of :doc:`architecture` 1.3.2. With eight such banks each read lost 79 of
+160 cycles and never two in a row. With one such bank and eight writes refused
+together a read lost 8 cycles in a row, a case outside the bound (seed 1 in
+the simulator and in Verilator, ``make test``). The one-read one-write RAM
 wrapper is checked against a behavioural array in ``dv/unit/ram``, and the
 bus-functional models are checked back to back by ``dv/bfm/tb_bfm_loop.sv``.
 
