@@ -165,6 +165,13 @@ int     bank_sent[NUM_PORTS];
 int     bank_press_cycles;
 int     bank_press_most;
 
+// Read wait, seen at the buffer's nets inside the core slice
+longint bank_read_requests;
+longint bank_lost_reads;
+int     bank_lost_engine[NUM_PORTS];
+int     bank_lost_misplaced;
+int     bank_spread_most;
+
 // ============================================================================
 // Helpers
 // ============================================================================
@@ -192,6 +199,15 @@ function automatic void bank_start_count();
   bank_counting     = 1'b0;
   bank_press_cycles = 0;
   bank_press_most   = 0;
+  bank_clear_reads();
+endfunction
+
+function automatic void bank_clear_reads();
+  bank_read_requests  = 0;
+  bank_lost_reads     = 0;
+  bank_lost_misplaced = 0;
+  bank_spread_most    = 0;
+  for (int engine = 0; engine < NUM_PORTS; engine++) bank_lost_engine[engine] = 0;
 endfunction
 
 // Cells written and not yet sent, a close upper estimate of the cells the
@@ -219,6 +235,90 @@ function automatic void bank_sample();
   end
   if (bank_held_cells() > bank_cells_peak) bank_cells_peak = bank_held_cells();
   bank_count_starts();
+  bank_watch_reads();
+endfunction
+
+// A read request is lost in a cycle in which no request for its bank is
+// granted, which may happen only in a write-priority cycle on a bank that
+// shows a free row. The spread is the most free rows of a bank less the
+// fewest. A netlist of the core slice has none of these nets.
+function automatic void bank_watch_reads();
+`ifndef GSW_GATE_NETLIST
+  bit                write_first;
+  bit                granted;
+  logic [BANK_W-1:0] bank;
+  int                rows;
+  int                most;
+  int                least;
+
+  write_first = (|u_dut.u_core.write_wait) === 1'b1;
+  for (int engine = 0; engine < NUM_PORTS; engine++) begin
+    if (u_dut.u_core.cell_rd_req[engine].valid !== 1'b1) continue;
+    bank_read_requests++;
+    bank    = u_dut.u_core.cell_rd_req[engine].addr.bank;
+    granted = 1'b0;
+    for (int other = 0; other < NUM_PORTS; other++) begin
+      if (u_dut.u_core.cell_rd_req[other].valid === 1'b1 &&
+          u_dut.u_core.cell_rd_gnt[other] === 1'b1 &&
+          u_dut.u_core.cell_rd_req[other].addr.bank === bank) begin
+        granted = 1'b1;
+      end
+    end
+    if (!granted) begin
+      bank_lost_reads++;
+      bank_lost_engine[engine]++;
+      if (!(write_first && u_dut.u_core.u_buf.row_valid[bank] === 1'b1)) begin
+        bank_lost_misplaced++;
+        if (bank_lost_misplaced == 1) begin
+          tb_error($sformatf("engine %0d: read of bank %0d refused outside a write-priority cycle or on a bank with no free row",
+                             engine, bank));
+        end
+      end
+    end
+  end
+
+  most  = 0;
+  least = BANK_ROWS;
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    rows  = int'(u_dut.u_core.u_buf.free_rows[b]);
+    most  = (rows > most) ? rows : most;
+    least = (rows < least) ? rows : least;
+  end
+  if (most - least > bank_spread_most) bank_spread_most = most - least;
+`endif
+endfunction
+
+// Ends with the condition of model_close, which then waits no longer
+task automatic bank_watch_drain(input int unsigned timeout);
+  /*verilator no_inline_task*/
+  int unsigned waited;
+  waited = 0;
+  while (waited < timeout && !(model_env.sb.total_outstanding() == 0 && partners_quiet())) begin
+    @(posedge clk);
+    bank_watch_reads();
+    waited++;
+  end
+endtask
+
+// Each egress engine loses at most one read cycle for each cycle that some
+// port counts in WRITE_WAIT
+function automatic void bank_report_reads(input string label, input longint waits);
+  int most;
+  most = 0;
+  for (int engine = 0; engine < NUM_PORTS; engine++) begin
+    if (bank_lost_engine[engine] > most) most = bank_lost_engine[engine];
+    if (longint'(bank_lost_engine[engine]) > waits) begin
+      tb_error($sformatf("%s: engine %0d lost %0d read cycles, more than the %0d write wait cycles",
+                         label, engine, bank_lost_engine[engine], waits));
+    end
+  end
+`ifndef GSW_GATE_NETLIST
+  $display("FIGURE: %s, %0d lost read cycles of %0d read requests (at most %0d on one egress engine) against %0d write wait cycles, largest spread of free rows between banks %0d",
+           label, bank_lost_reads, bank_read_requests, most, waits, bank_spread_most);
+`endif
+  if (bank_lost_misplaced != 0) begin
+    tb_error($sformatf("%s: %0d lost read cycles outside the rule", label, bank_lost_misplaced));
+  end
 endfunction
 
 // TLP starts entering the switch in one cycle, over the measured window
@@ -452,10 +552,12 @@ task automatic test_bank_near_full();
            bank_held_cells(), bank_cells_peak, BANK_BUFFER_CELLS);
 
   bank_release();
+  bank_watch_drain(BANK_CLOSE_LIMIT);
   model_close(BANK_CLOSE_LIMIT);
   bank_write_waits(waits_after);
   $display("FIGURE: nearly full buffer, %0d write wait cycles on all ports, at most %0d of %0d cells held",
            bank_wait_total(waits_before, waits_after), bank_cells_peak, BANK_BUFFER_CELLS);
+  bank_report_reads("nearly full buffer", bank_wait_total(waits_before, waits_after));
 endtask
 
 // ============================================================================
@@ -751,6 +853,15 @@ function automatic bit held_filled();
   return 1'b1;
 endfunction
 
+// Cycles of the test thread, each with the read wait sampled
+task automatic held_watch(input int cycles);
+  /*verilator no_inline_task*/
+  repeat (cycles) begin
+    @(posedge clk);
+    bank_watch_reads();
+  end
+endtask
+
 // ============================================================================
 // Test
 // ============================================================================
@@ -767,6 +878,8 @@ task automatic test_bank_held_fill();
   int     cells;
   int     sent;
   int     delivered;
+  bit [31:0] waits[NUM_PORTS];
+  bit [31:0] waits_before[NUM_PORTS];
 
   // Beat slots on the same cycles at every port, from one reset of all PHY models
   aligned = 1'b1;
@@ -814,10 +927,12 @@ task automatic test_bank_held_fill();
   end
 
   // Fill to the last cells
-  wait_cycles(HELD_DRIVE_START);
+  bank_clear_reads();
+  held_watch(HELD_DRIVE_START);
   ok = 1'b0;
   for (int waited = 0; waited < HELD_FILL_LIMIT && !ok; waited++) begin
     @(posedge clk);
+    bank_watch_reads();
     ok = held_filled();
   end
   if (!ok) tb_error($sformatf("the reserves were not filled within %0d cycles", HELD_FILL_LIMIT));
@@ -827,7 +942,7 @@ task automatic test_bank_held_fill();
     if (held_fill_end[port] > filled_at) filled_at = held_fill_end[port];
     cells += held_cells[port];
   end
-  wait_cycles(HELD_SOAK);
+  held_watch(HELD_SOAK);
 
   // Release and drain
   stream_at_release = model_env.sb.delivered[HELD_SINK];
@@ -842,10 +957,12 @@ task automatic test_bank_held_fill();
   ok = 1'b0;
   for (int waited = 0; waited < HELD_DRAIN_LIMIT && !ok; waited++) begin
     @(posedge clk);
+    bank_watch_reads();
     ok = 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) if (!held_done[port]) ok = 1'b0;
   end
   if (!ok) tb_error("the senders did not finish after the release");
+  bank_watch_drain(HELD_DRAIN_LIMIT);
   model_close(HELD_DRAIN_LIMIT);
   check_credits_restored();
 
@@ -862,6 +979,11 @@ task automatic test_bank_held_fill();
   $display("FIGURE: held-bank fill, %0d stream completions delivered before the release, %0d TLPs sent, %0d delivered",
            stream_at_release, sent, delivered);
   if (stream_at_release == 0) tb_error("the completion stream never ran while the buffer filled");
+
+  // WRITE_WAIT counts from the reset before the fill
+  bank_write_waits(waits);
+  for (int port = 0; port < NUM_PORTS; port++) waits_before[port] = 0;
+  bank_report_reads("held-bank fill", bank_wait_total(waits_before, waits));
 endtask
 
 // ============================================================================
