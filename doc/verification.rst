@@ -179,7 +179,9 @@ rx_framing                 A DLLP slot marked on TLP lanes and a TLP started ins
 -----------------------------
 
 These tests check the header partitions, the cell reserves and the bank
-matching under load. The tests of the group are listed below.
+matching under load. In the four bank tests every read that loses its bank
+must do so in a write-priority cycle and on a bank that shows a free row
+(:doc:`architecture` 1.3.2). The tests of the group are listed below.
 
 ========================== ===========================================================================
 Test                       Stimulus and check
@@ -193,15 +195,36 @@ bank_worst_rw              All eight ports write at link rate to rotating destin
                            egress reads each cycle. No port may count a write wait (WRITE_WAIT)
 bank_near_full             Port 7's partner holds its credits while the other ports fill the shared
                            pool and part of their reserves (at least 4,096 cells), then the load of
-                           bank_worst_rw runs on ports 0 to 6 and port 7 is released to drain
+                           bank_worst_rw runs on ports 0 to 6 and port 7 is released to drain.
+                           Lost read cycles and the largest spread of free rows between banks are
+                           counted at the signals listed in 5.1 and reported. No engine may lose
+                           more read cycles than the ports count in WRITE_WAIT
 bank_tail_press            The fill of bank_near_full, then all eight ports start short and long
                            writes (1 to 128 DWs) in the same cycles for 4,000 cycles, so many
                            tail-creating writes meet in one matching
 bank_held_fill             The host's and drive 2's partners stop their credits, every port fills
                            the shared pool, the host streams 512-byte completions to drive 6 at
                            link rate while the drives fill their reserves to the last cells, with
-                           every PHY's beats on the same cycles; then all drains
+                           every PHY's beats on the same cycles; then all drains. Lost read cycles
+                           and the spread of free rows are counted and checked as in bank_near_full
 ========================== ===========================================================================
+
+Neither bank_near_full nor bank_held_fill reaches a write-priority cycle. The
+results over the two start states in the simulator (``make test``) are given
+below.
+
+============== ============= ================ =============== ========================
+Test           Read requests Lost read cycles WRITE_WAIT sum  Largest spread of free
+                                                              rows between banks
+============== ============= ================ =============== ========================
+bank_near_full 36,332 to     0                0               14 to 20
+               37,871
+bank_held_fill 17,883 to     0                0               18 to 25
+               17,905
+============== ============= ================ =============== ========================
+
+The read wait itself is therefore exercised only by ``read_wait_bound`` of the
+buffer unit (5.3).
 
 5.2.5 Ordering and Queues
 -------------------------
