@@ -211,7 +211,7 @@ bank_held_fill             The host's and drive 2's partners stop their credits,
 
 Neither bank_near_full nor bank_held_fill reaches a write-priority cycle. The
 results over the two start states in the simulator (``make test``) are given
-below.
+below, and the runs in Verilator gave the figures of the four-state start.
 
 ============== ============= ================ =============== ========================
 Test           Read requests Lost read cycles WRITE_WAIT sum  Largest spread of free
