@@ -1,30 +1,45 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run.sh : apply each planted fault to a copy and run its test
+# run.sh : run each planted fault against its test
 # ============================================================================
 # usage: run.sh OUTDIR JOBS SIM_RUN [UNITS] [TABLE]
-#   Rows of table.tsv whose unit is listed in UNITS (units.txt by default) are
-#   run. A fault is killed when its test fails on an assertion, a check or the
-#   cycle watchdog; a copy that does not build, or a run that times out, is not
-#   a kill. A row whose test is "proof" is proved equivalent by prove.sh.
-#   TABLE names another table of the same form (table.tsv by default).
+#   UNITS and TABLE default to units.txt and table.tsv beside this script.
 set -uo pipefail
 
-outdir=$1
+outdir=$(mkdir -p "$1" && cd "$1" && pwd)
 jobs=$2
 sim_run=$3
 here=$(cd "$(dirname "$0")" && pwd)
 units=$(realpath "${4:-$here/units.txt}")
 table=$(realpath "${5:-$here/table.tsv}")
 root=$(cd "$here/../.." && pwd)
-mkdir -p "$outdir"
-results=$root/build/results/mutants.txt
+results=$(dirname "$outdir")/results/mutants.txt
 mkdir -p "$(dirname "$results")"
 : > "$results"
 
+[[ -f $units ]] || { echo "no units have mutants yet"; exit 0; }
+
+# ----------------------------------------------------------------------------
+# Shared copy
+# ----------------------------------------------------------------------------
+# One copy holds every row whose line can be rewritten as a selection between
+# its old and new text, so each testbench compiles once into the cache and
+# +MUTANT picks the fault. A row that cannot be rewritten gets a copy of its own.
+shared=$outdir/shared
+cache=$outdir/cache
+rm -rf "$shared" "$cache" "$outdir"/[0-9]*
+mkdir -p "$shared"
+cp -r "$root/rtl" "$root/dv" "$shared/"
+sed -i '1i ../dv/mutants/gsw_mutant_pkg.sv' "$shared/rtl/gsw_pkg.f"
+rows=$(grep -v '^#' "$table" | awk -F '\t' '$8 != "proof" { print $1, $2 }' |
+       while read -r id unit; do grep -q -w "^$unit" "$units" && echo "$id"; done)
+# shellcheck disable=SC2086
+python3 "$here/share.py" "$shared" "$table" $rows > "$outdir/shared.txt" ||
+  { echo "FAIL mutants.shared copy not written" | tee "$results"; exit 1; }
+
 mutate_one() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$6 new=$7 test=$8
-  local copy=$outdir/$id
+  local id=$1 file=$3 line=$4 old=$6 new=$7 test=$8
+  local tree=$shared select=+MUTANT=$id cache_dir=$cache
   if [[ $test == proof ]]; then
     if "$here/prove.sh" "$id" "$outdir/proof" > "$outdir/proof_$id.log" 2>&1; then
       echo "PASS mutant.$id proved equivalent"
@@ -33,57 +48,58 @@ mutate_one() {
     fi
     return
   fi
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$copy/"
-  local target=$copy/$file
-  local before
-  before=$(sed -n "${line}p" "$target")
-  local after=${before/"$old"/"$new"}
-  if [[ $before == "$after" ]]; then
-    echo "FAIL mutant.$id line no longer holds the text"
-    return
+
+  # Copy of its own
+  if ! grep -q -x "$id" "$outdir/shared.txt"; then
+    tree=$outdir/$id
+    select=""
+    cache_dir=""
+    mkdir -p "$tree"
+    cp -r "$root/rtl" "$root/dv" "$tree/"
+    local before after
+    before=$(sed -n "${line}p" "$tree/$file")
+    after=${before/"$old"/"$new"}
+    if [[ $before == "$after" ]]; then
+      echo "FAIL mutant.$id line no longer holds the text"
+      return
+    fi
+    awk -v n="$line" -v text="$after" 'NR == n { print text; next } { print }' "$tree/$file" \
+      > "$tree/$file.new"
+    mv "$tree/$file.new" "$tree/$file"
   fi
-  awk -v n="$line" -v text="$after" 'NR == n { print text; next } { print }' "$target" > "$target.new"
-  mv "$target.new" "$target"
 
   local list name top seed plusargs filelist
-  for list in "$copy"/dv/tests/tests.list "$copy"/dv/unit/*/tests.list; do
-    [[ -f $list ]] || continue
+  for list in "$tree"/dv/tests/tests.list "$tree"/dv/unit/*/tests.list; do
     while read -r name top seed plusargs; do
       [[ $name == "$test" ]] || continue
       filelist=$(dirname "$list")/files.f
-      [[ $list == "$copy/dv/tests/tests.list" ]] && filelist=$copy/dv/tb/files.f
+      [[ $list == "$tree/dv/tests/tests.list" ]] && filelist=$tree/dv/tb/files.f
       # The first error decides the kill, so the run stops there
-      (cd "$copy" && SIM_ERROR_LIMIT=1 timeout 1200 "$sim_run" "$filelist" "$top" "$seed" x $plusargs) \
-        > "$copy/run.log" 2>&1
-      if grep -q -E "^RESULT: FAIL|Time:" "$copy/run.log"; then
+      (cd "$tree" && SIM_CACHE=$cache_dir SIM_ERROR_LIMIT=1 timeout 1200 \
+         "$sim_run" "$filelist" "$top" "$seed" x $plusargs $select) > "$outdir/$id.log" 2>&1
+      if grep -q -E "^RESULT: FAIL|Time:" "$outdir/$id.log"; then
         echo "PASS mutant.$id killed by $test"
       elif grep -q -P "^$id\t" "$here/waivers.tsv"; then
         echo "WAIVED mutant.$id survived $test"
       else
         echo "FAIL mutant.$id survived $test"
       fi
-      rm -rf "$copy/rtl" "$copy/dv"
+      [[ $tree == "$shared" ]] || rm -rf "$tree"
       return
     done < "$list"
   done
   echo "FAIL mutant.$id test $test not found"
 }
 export -f mutate_one
-export outdir root sim_run here
-
-[[ -f $units ]] || { echo "no units have mutants yet"; exit 0; }
+export outdir root sim_run here shared cache
 
 # ----------------------------------------------------------------------------
 # Longest first
 # ----------------------------------------------------------------------------
 # Rows are ranked by the watchdog bound of their test, top-level tests ahead
-# of unit tests, so that the long random-mix rows do not start last. Proofs
-# go at the end.
+# of unit tests, and proofs go at the end.
 declare -A rank
 for list in "$root"/dv/tests/tests.list "$root"/dv/unit/*/tests.list; do
-  [[ -f $list ]] || continue
   level=1
   [[ $list == "$root/dv/tests/tests.list" ]] && level=2
   while read -r name top seed plusargs; do
@@ -107,6 +123,7 @@ grep -v '^#' "$table" |
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test"
   done |
   xargs -0 -n 8 -P "$jobs" bash -c 'mutate_one "$@"' _ > "$results.raw"
+rm -rf "$cache"
 
 # A survivor named in the known issues is reported as known, not as a failure
 while read -r verdict name rest; do
