@@ -28,6 +28,7 @@ mkdir -p "$(dirname "$results")"
 shared=$outdir/shared
 cache=$outdir/cache
 rm -rf "$shared" "$cache" "$outdir"/[0-9]*
+printf '# id\ttest\tCPU seconds\n' > "$outdir/cpu.tsv"
 mkdir -p "$shared"
 cp -r "$root/rtl" "$root/dv" "$shared/"
 sed -i '1i ../dv/mutants/gsw_mutant_pkg.sv' "$shared/rtl/gsw_pkg.f"
@@ -40,8 +41,13 @@ python3 "$here/share.py" "$shared" "$table" $rows > "$outdir/shared.txt" ||
 mutate_one() {
   local id=$1 file=$3 line=$4 old=$6 new=$7 test=$8
   local tree=$shared select=+MUTANT=$id cache_dir=$cache
+  local TIMEFORMAT="%U %S" status
   if [[ $test == proof ]]; then
-    if "$here/prove.sh" "$id" "$outdir/proof" > "$outdir/proof_$id.log" 2>&1; then
+    { time "$here/prove.sh" "$id" "$outdir/proof" > "$outdir/proof_$id.log" 2>&1; } \
+      2> "$outdir/$id.time"
+    status=$?
+    awk -v id="$id" '{ printf "%s\tproof\t%.1f\n", id, $1 + $2 }' "$outdir/$id.time" >> "$outdir/cpu.tsv"
+    if ((status == 0)); then
       echo "PASS mutant.$id proved equivalent"
     else
       echo "FAIL mutant.$id not proved"
@@ -75,8 +81,11 @@ mutate_one() {
       filelist=$(dirname "$list")/files.f
       [[ $list == "$tree/dv/tests/tests.list" ]] && filelist=$tree/dv/tb/files.f
       # The first error decides the kill, so the run stops there
-      (cd "$tree" && SIM_CACHE=$cache_dir SIM_ERROR_LIMIT=1 timeout 1200 \
-         "$sim_run" "$filelist" "$top" "$seed" x $plusargs $select) > "$outdir/$id.log" 2>&1
+      { time env -C "$tree" SIM_CACHE="$cache_dir" SIM_ERROR_LIMIT=1 timeout 1200 \
+          "$sim_run" "$filelist" "$top" "$seed" x $plusargs $select > "$outdir/$id.log" 2>&1; } \
+        2> "$outdir/$id.time"
+      awk -v id="$id" -v test="$test" '{ printf "%s\t%s\t%.1f\n", id, test, $1 + $2 }' \
+        "$outdir/$id.time" >> "$outdir/cpu.tsv"
       if grep -q -E "^RESULT: FAIL|Time:" "$outdir/$id.log"; then
         echo "PASS mutant.$id killed by $test"
       elif grep -q -P "^$id\t" "$here/waivers.tsv"; then
