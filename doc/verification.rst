@@ -379,6 +379,20 @@ units listed in ``dv/mutants/units.txt``. A fault is killed when its test fails
 on a check, an assertion or the cycle watchdog. A build error or a time-out is
 no kill.
 
+All rows run from one shared copy of the RTL. ``dv/mutants/share.py`` rewrites
+the line of each row as a selection between its old and its new text under
+``gsw_mutant_pkg::fault`` (``dv/mutants/gsw_mutant_pkg.sv``), which a run sets
+with ``+MUTANT=<id>``. Each testbench is therefore compiled once into the
+simulator's cache and serves every row that runs on it, and without the
+plusarg the copy behaves as the RTL. The selection is placed around the whole
+right-hand side of an assignment, around the whole condition of an ``if``, or
+around one comparison or one operand of a longer statement. A line that fits
+none of these forms, or a second row on one line, gets a copy of its own. Rows
+start with the longest test, ``MUTANT_JOBS`` at a time (the cores that make may
+use divided by twice ``SIM_CORES``, because CI runs them beside ``make test``),
+and each run stops at its first error. The CPU seconds of every run, including
+its compile where it made one, are written to ``cpu.tsv`` in the output folder.
+
 A fault that survives gets a directed test of its own in
 ``dv/tests/gsw_tests_mut.svh``, a proof that it changes no output, or a waiver
 with a reason in ``dv/mutants/waivers.tsv`` (two at most). The proof,
@@ -409,14 +423,14 @@ Unit         Drawn   Killed, own test  Killed, other    Proved   Waived   Surviv
 dl_rx        3       2                 0                0        1        0
 dl_tx        3       2                 0                1        0        0
 buffer       4       2                 1                0        1        0
-interrupts   4       3                 0                1        0        0
-config       3       2                 1                0        0        0
+interrupts   4       2                 1                1        0        0
+config       3       1                 2                0        0        0
 link         4       1                 3                0        0        0
 transaction  3       2                 1                0        0        0
-errors       4       2                 2                0        0        0
+errors       4       0                 4                0        0        0
 queues       3       2                 1                0        0        0
-egress       7       3                 4                0        0        0
-Total        38      21                13               2        2        0
+egress       7       1                 6                0        0        0
+Total        38      15                19               2        2        0
 ============ ======= ================= ================ ======== ======== ========
 
 The units run against these tests of their own: ``random_mix_irq``
@@ -446,18 +460,64 @@ TC sent on VC1 while VC1 is off  vc_tc_map         With VC1 disabled and its TC 
                                                    the unit's test never enables VC1
 Unexpected Completion not        aer_classes       The unit's test injects no
 advisory                                           Unexpected Completion
-ERR messages from below dropped  err_messages      The unit's test sends no ERR
+ERR messages from below dropped  err_fwd_full      The unit's test sends no ERR
                                                    message from a downstream port
 ================================ ================= ===================================
 
 ``acs_ctl_writes`` and ``aer_axi_writes`` were written for two error faults
 that have since left the table (ACS Control set by other writes, and AER
-status cleared through AXI). Both tests stay in the suite.
+status cleared through AXI). Both tests stay in the suite, and so does
+``err_messages``, which was written for row 34 and kills it too.
 
 ``fc_init_sets`` watches the DLLPs that each port transmits, through three
 link-downs of every downstream port. Each VC must send InitFC1 of all three
 types before its first InitFC2, and InitFC2 of all three types before its first
 UpdateFC.
+
+Seven rows whose test killed them only late in a long run were moved to a
+shorter test, each shown to kill its fault in the shared copy. They are listed
+below with the CPU seconds of the killing run and the simulated time of the
+kill in microseconds, each as the earlier and the present figure. The earlier figures were
+measured on a copy of the row's own, run from a cached compile outside make,
+and the present ones are those of ``make mutants`` (``cpu.tsv`` and the run's
+log). The CPU figures were taken on an eight-core machine loaded by other runs
+and vary with that load, as row 37 shows. The simulated time does not.
+
+===== ============================= ================ ================ ============ ============
+Row   Fault                         Earlier test     Present test     CPU s        Killed at
+===== ============================= ================ ================ ============ ============
+13    Slot Control bit 11 read as   random_mix_irq   hp_power         44.3, 35.9   17.5, 16.3
+      one
+14    Command bit 0 read as one     axi_access       enum_config      32.8, 7.5    24.0, 5.1
+25    Containment never released    random_mix_err   smoke            106.9, 14.3  612.5, 8.9
+28    Internal TLPs never sent      random_mix       smoke            132.4, 35.0  749.7, 27.0
+29    Cell beat sent from an empty  random_mix       smoke            83.9, 11.7   496.6, 7.4
+      data FIFO
+34    ERR messages from below       err_messages     err_fwd_full     63.5, 29.6   168.6, 17.0
+      dropped
+37    DPC writes taken only in      random_mix_err   dpc_contain      54.6, 56.6   115.0, 53.9
+      hot reset
+===== ============================= ================ ================ ============ ============
+
+Every row that kept its test was killed at the same simulated time in the
+shared copy as in a copy of its own, and faults 1 and 31 survived as before.
+The cost of the whole set is given below. The earlier form made a copy and a
+compile for every row and ran the earlier tests. Its figure is the sum of the
+same per-row measurements over all 36 rows, with each compile measured alone
+(27 compiles of ``tb_top`` took 230.5 of its seconds). The present figure is
+the sum of ``cpu.tsv`` from one ``make mutants`` with three jobs on six cores.
+
+================================== ================ ================
+Rows run in the simulator (36)     Earlier form     Present form
+================================== ================ ================
+Compiles                           233.5 CPU s      in the runs
+Runs                               950.4 CPU s      599.9 CPU s
+Total                              1,183.9 CPU s    599.9 CPU s
+================================== ================ ================
+
+The two proofs took 36.2 CPU seconds more, and the whole ``make mutants``
+took 636.8 CPU seconds and 12.0 minutes on six cores of the loaded machine. A
+run restricted to two cores was not made.
 
 5.6 Formal Proofs
 =================
