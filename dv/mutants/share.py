@@ -71,10 +71,9 @@ def fragment(fault, before, old, new, following):
     head = 0
     while head < min(len(old_words), len(new_words)) and old_words[head] == new_words[head]:
         head += 1
-    if old_words[head:] and len(old_words) - head == 1 and len(new_words) - head == 1:
-        old_core, new_core = old_words[head], new_words[head]
-    else:
+    if len(old_words) - head != 1 or len(new_words) - head != 1:
         return None
+    old_core, new_core = old_words[head], new_words[head]
     core_at = before.find(old_core, at)
 
     if old_core in COMPARE and new_core in COMPARE:
