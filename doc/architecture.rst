@@ -366,9 +366,22 @@ started and returns their credits, every queue of the egress rewinds, and the
 cells stay held until a send without nullification. No TLP is therefore lost,
 duplicated or taken out of the order of its queue. Every engine whose bank
 shows a free row loses the same write-priority cycle, so several egress ports
-can underrun together. A refused write waits in its FIFO and loses nothing,
-within the wait bound of 1.3 (see design review U2 for free rows in fewer
-banks than writing ports).
+can underrun together. A refused write waits in its FIFO within the wait bound
+of 1.3 (see design review U2 for free rows in fewer banks than writing ports).
+
+The wait bound does not bound the rate at which the FIFO fills. In the state
+above a port is written one cell every other cycle (0.5 cells a cycle), while
+an x4 Gen4 link delivers up to one cell a beat, which is 0.547 cells a cycle
+(a payload 4 bytes past a multiple of 32 behind a 3-DW header, with a DLLP in
+the free slot of its last beat), or 0.515 with 512-byte payloads. The FIFO of
+a port streaming into this state therefore gains a cell every 21 cycles (66
+with 512-byte payloads), and it has no backpressure, so it overflows and loses
+a cell. An engine granted only every other cycle falls behind its own link and
+presents a request in every cycle, and its eight-cell data FIFO takes about
+170 cycles (530) to run empty, so neither its pacing nor an underrun ends the
+state first. Whether the egress reads can keep every bank with a free row
+claimed for that long from the ports is not shown, and the case is listed as a
+known issue.
 
 What is seen at the egress port and in the counters is given in
 :doc:`interface` 3.6.6, and the signals that a testbench may observe to count
