@@ -94,6 +94,8 @@ module gsw_port
   // ==========================================================================
   // The route table changes only on configuration writes, so it is taken a
   // cycle late to keep the control slice's timing out of the routing compares.
+  // The ingress TC map alone is read ahead of this register, because header
+  // decode uses it a cycle before the compares.
   // LinkUp, the containment hold, the empty flag of the buffer slice and the
   // credit releases are registered for the same reason towards the credit
   // counters.
@@ -178,20 +180,21 @@ module gsw_port
   gsw_tl_rx #(
     .PORT_ID(PORT_ID)
   ) u_tl_rx (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .route_i   (route_q),
-    .tlp_i     (rx_tlp),
-    .verdict_i (rx_verdict),
-    .charge_o  (charge),
-    .overflow_i(overflow),
-    .received_o(received),
-    .ing_cell_o(ing_cell_o),
-    .ing_desc_o(ing_desc_o),
-    .ing_end_o (ing_end_o),
-    .err_o     (tl_err),
-    .tlp_rx_o  (tlp_rx),
-    .bytes_rx_o(bytes_rx)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .route_i     (route_q),
+    .next_route_i(route_i[PORT_ID]),
+    .tlp_i       (rx_tlp),
+    .verdict_i   (rx_verdict),
+    .charge_o    (charge),
+    .overflow_i  (overflow),
+    .received_o  (received),
+    .ing_cell_o  (ing_cell_o),
+    .ing_desc_o  (ing_desc_o),
+    .ing_end_o   (ing_end_o),
+    .err_o       (tl_err),
+    .tlp_rx_o    (tlp_rx),
+    .bytes_rx_o  (bytes_rx)
   );
 
   // ==========================================================================

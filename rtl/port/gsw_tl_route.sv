@@ -81,6 +81,21 @@ module gsw_tl_route
   // ==========================================================================
   // Stage B: destination
   // ==========================================================================
+  // The enables and ACS controls are taken with the compares, so that stage B
+  // decides on the same table as stage A.
+  typedef struct packed {
+    logic [NUM_PORTS-1:0] mem_enable;
+    logic                 own_master;
+    logic                 upstream_master;
+    logic                 acs_src_valid;
+    logic                 acs_trans_block;
+    logic                 acs_req_redirect;
+    logic                 acs_cpl_redirect;
+    logic                 acs_upstream_fwd;
+  } enables_t;
+
+  enables_t             enables;
+  enables_t             enables_q;
   logic                 valid_q;
   route_kind_e          kind_q;
   logic                 memory_q;
@@ -93,6 +108,19 @@ module gsw_tl_route
   logic [NUM_PORTS-1:0] tc_vc1_q;
   logic [NUM_PORTS-1:0] tc_mapped_q;
   logic                 source_ok_q;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      enables.mem_enable[port] = route_i[port].mem_enable;
+    end
+    enables.own_master       = route_i[PORT_ID].bus_master;
+    enables.upstream_master  = route_i[UPSTREAM_PORT].bus_master;
+    enables.acs_src_valid    = route_i[PORT_ID].acs_src_valid;
+    enables.acs_trans_block  = route_i[PORT_ID].acs_trans_block;
+    enables.acs_req_redirect = route_i[PORT_ID].acs_req_redirect;
+    enables.acs_cpl_redirect = route_i[PORT_ID].acs_cpl_redirect;
+    enables.acs_upstream_fwd = route_i[PORT_ID].acs_upstream_fwd;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,6 +136,7 @@ module gsw_tl_route
       tc_vc1_q     <= '0;
       tc_mapped_q  <= '0;
       source_ok_q  <= 1'b0;
+      enables_q    <= '0;
     end else begin
       valid_q      <= req_q.valid;
       kind_q       <= req_q.kind;
@@ -121,11 +150,11 @@ module gsw_tl_route
       tc_vc1_q     <= tc_vc1;
       tc_mapped_q  <= tc_mapped;
       source_ok_q  <= source_ok;
+      enables_q    <= enables;
     end
   end
 
   // Hit vectors
-  logic [NUM_PORTS-1:0] mem_enabled;
   logic [NUM_PORTS-1:0] ds_win;
   logic [NUM_PORTS-1:0] peer_bus;
   logic [NUM_PORTS-1:0] cfg_hit;
@@ -138,19 +167,16 @@ module gsw_tl_route
   logic                 upstream_master;
 
   always_comb begin
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      mem_enabled[port] = route_i[port].mem_enable;
-    end
-    ds_win          = win_q & mem_enabled & DS_MASK;
+    ds_win          = win_q & enables_q.mem_enable & DS_MASK;
     win_port        = first_port(ds_win);
     own_win         = |ds_win && win_port == port_id_t'(PORT_ID);
     peer_bus        = bus_hit_q & DS_MASK & ~SELF_MASK;
     cfg_hit         = (bus_hit_q | sec_hit_q) & DS_MASK;
     own_bus         = |(bus_hit_q & DS_MASK & SELF_MASK);
-    upstream_claim  = win_q[UPSTREAM_PORT] && route_i[UPSTREAM_PORT].mem_enable;
+    upstream_claim  = win_q[UPSTREAM_PORT] && enables_q.mem_enable[UPSTREAM_PORT];
     internal_bus    = sec_hit_q[UPSTREAM_PORT];
     below_switch    = bus_hit_q[UPSTREAM_PORT];
-    upstream_master = route_i[UPSTREAM_PORT].bus_master;
+    upstream_master = enables_q.upstream_master;
   end
 
   // Destination by routing method
@@ -175,10 +201,10 @@ module gsw_tl_route
             dest        = dest_id_t'(win_port);
             unsupported = 1'b0;
           end
-        end else if (memory_q && !route_i[PORT_ID].bus_master) begin
+        end else if (memory_q && !enables_q.own_master) begin
           unsupported = 1'b1;
         end else if (own_win) begin
-          if (route_i[PORT_ID].acs_upstream_fwd && (!memory_q || upstream_master)) begin
+          if (enables_q.acs_upstream_fwd && (!memory_q || upstream_master)) begin
             dest        = dest_id_t'(UPSTREAM_PORT);
             unsupported = 1'b0;
           end
@@ -203,7 +229,7 @@ module gsw_tl_route
           dest        = dest_id_t'(UPSTREAM_PORT);
           unsupported = 1'b0;
         end else if (!FROM_UPSTREAM && own_bus && !completion_q
-                     && route_i[PORT_ID].acs_upstream_fwd) begin
+                     && enables_q.acs_upstream_fwd) begin
           dest        = dest_id_t'(UPSTREAM_PORT);
           unsupported = 1'b0;
         end
@@ -252,16 +278,16 @@ module gsw_tl_route
 
     // Access control at a downstream port
     if (!FROM_UPSTREAM) begin
-      if (!completion_q && ((route_i[PORT_ID].acs_src_valid && !source_ok_q)
-                            || (route_i[PORT_ID].acs_trans_block && translated_q))) begin
+      if (!completion_q && ((enables_q.acs_src_valid && !source_ok_q)
+                            || (enables_q.acs_trans_block && translated_q))) begin
         dest          = dest_id_t'(INTERNAL_DEST);
         convert       = 1'b0;
         unsupported   = 1'b0;
         acs_violation = 1'b1;
       end else if (!unsupported && dest != dest_id_t'(INTERNAL_DEST)
                    && dest != dest_id_t'(UPSTREAM_PORT)) begin
-        redirect = completion_q ? (route_i[PORT_ID].acs_cpl_redirect && !relaxed_q)
-                                : route_i[PORT_ID].acs_req_redirect;
+        redirect = completion_q ? (enables_q.acs_cpl_redirect && !relaxed_q)
+                                : enables_q.acs_req_redirect;
         if (redirect) begin
           if (memory_q && !upstream_master) begin
             dest        = dest_id_t'(INTERNAL_DEST);

@@ -13,28 +13,32 @@ module gsw_tl_rx
 #(
   parameter int unsigned PORT_ID = 0
 ) (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  route_table_t route_i,
+  input  logic          clk_i,
+  input  logic          rst_ni,
+  input  route_table_t  route_i,
+  // Only the TC map fields of the next table are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  bridge_route_t next_route_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Receive data link layer
-  input  tlp_beat_t    tlp_i,
-  input  tlp_verdict_t verdict_i,
+  input  tlp_beat_t     tlp_i,
+  input  tlp_verdict_t  verdict_i,
 
   // Receive credit engine
-  output fc_charge_t   charge_o,
-  input  logic         overflow_i,
-  output fc_charge_t   received_o,
+  output fc_charge_t    charge_o,
+  input  logic          overflow_i,
+  output fc_charge_t    received_o,
 
   // Core
-  output ing_cell_t    ing_cell_o,
-  output ing_desc_t    ing_desc_o,
-  output ing_end_t     ing_end_o,
+  output ing_cell_t     ing_cell_o,
+  output ing_desc_t     ing_desc_o,
+  output ing_end_t      ing_end_o,
 
   // Events and counts
-  output port_err_t    err_o,
-  output logic         tlp_rx_o,
-  output logic [5:0]   bytes_rx_o
+  output port_err_t     err_o,
+  output logic          tlp_rx_o,
+  output logic [5:0]    bytes_rx_o
 );
 
   localparam int unsigned DW_COUNT_W  = 12;
@@ -150,6 +154,9 @@ module gsw_tl_rx
   // ==========================================================================
   // Stage 1: header decode on the DLL's registered beat
   // ==========================================================================
+  // The ingress TC map is read from the table that route_i holds in the next
+  // cycle, which is the one the route lookup compares against. Every check of
+  // a TLP then sees the registers of one cycle.
   logic       sop1;
   hdr_info_t  info1;
   dw_count_t  expected1;
@@ -176,8 +183,8 @@ module gsw_tl_rx
 
     length_dw    = (dw0.length == '0) ? 11'd1024 : {1'b0, dw0.length};
     pay_full     = fmt_has_data(dw0.fmt) ? length_dw : '0;
-    vc1          = route_i[PORT_ID].vc1_enable && route_i[PORT_ID].vc1_tc_map[dw0.tc];
-    mapped       = vc1 || route_i[PORT_ID].vc0_tc_map[dw0.tc];
+    vc1          = next_route_i.vc1_enable && next_route_i.vc1_tc_map[dw0.tc];
+    mapped       = vc1 || next_route_i.vc0_tc_map[dw0.tc];
     tc_zero_only = dw0.tlp_type == TYPE_IO || dw0.tlp_type == TYPE_CFG0
                 || dw0.tlp_type == TYPE_CFG1;
 
@@ -583,7 +590,12 @@ module gsw_tl_rx
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  logic in_tlp_q;
+  logic     in_tlp_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hdr_dw0_t dw0_2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dw0_2 = hdr_dw0_t'(info2_q.dws[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -596,6 +608,9 @@ module gsw_tl_rx
   `GSW_ASSERT(rx_sop_outside_tlp, tlp_i.valid && tlp_i.sop |-> !in_tlp_q)
   `GSW_ASSERT(rx_body_inside_tlp, tlp_i.valid && !tlp_i.sop |-> in_tlp_q)
   `GSW_ASSERT(rx_route_aligned, route_rsp.valid == sop3)
+  `GSW_ASSERT(rx_vc_on_lookup_table,
+              sop2 |-> info2_q.vc == vc_id_t'(route_i[PORT_ID].vc1_enable
+                                              && route_i[PORT_ID].vc1_tc_map[dw0_2.tc]))
   `GSW_ASSERT(rx_hold_no_overflow, !(hold_q.valid && body_cell.valid && tail_cell.valid))
   `GSW_ASSERT(rx_nullify_at_end, beat2_q.valid && beat2_q.nullify |-> beat2_q.eop)
   `GSW_COVER(rx_cell_held, hold_q.valid)
