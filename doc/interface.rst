@@ -321,9 +321,13 @@ Poisoned TLP Received  EP is set                                             For
 3.6.2 TC to VC
 --------------
 
-Each bridge's VC capability maps TCs to VC0 and VC1. TC0 is always on VC0. A
-TLP uses the VC of its TC at each link, so the egress VC may differ from the
-ingress VC.
+Each bridge's VC capability maps TCs to VC0 and VC1. TC0 is always on VC0. At
+the link of bridge p a TC is on VC1 while VC1 Enable of bridge p is set and the
+TC's bit is set in its VC1 TC/VC Map. It is on VC0 otherwise, provided that its
+bit is set in the VC0 TC/VC Map, and it is unmapped when neither holds. A TLP
+uses the VC of its TC at each link, so the egress VC may differ from the
+ingress VC. Both VCs of a TLP are taken from the same register values as its
+routing (3.6.3.1).
 
 3.6.3 Routing
 -------------
@@ -422,14 +426,64 @@ Upstream Forwarding   Request addressed to its own port      Port 0
                       for a request routed by ID)
 ===================== ====================================== ==================
 
-The route table (bus numbers, windows, enables, TC maps and ACS controls of
-every bridge) is registered at the edge of each port. A TLP is checked and
-routed with the new value of a register if its first beat reaches ``phy_rx_i``
-in or after the first cycle in which the register holds that value. A TLP
-whose first beat arrived in the three cycles before may see the old or the new
-value of each field. A TLP received after the completion of a configuration
-write, or after the write response of an AXI write, therefore always sees the
-values written.
+3.6.3.1 Register Changes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The route table of a TLP is the set of register values on which the switch
+handles it. It holds the bus numbers, the memory and prefetchable windows,
+Memory Space Enable, Bus Master Enable, both TC/VC Maps, VC1 Enable and the
+ACS controls of every bridge, as the bridges hold them in cycle *F* + 2, where
+*F* is the cycle in which the first beat of the TLP is at ``phy_rx_i``. Every
+decision on the TLP uses this one table: the checks of 3.6.1, the VC at the
+ingress and at the egress link, the routing, the access control checks and
+redirects, and Type 1 to Type 0 conversion. The later beats of the TLP play no
+part, so a register that changes while the TLP is still being received does
+not change how it is handled.
+
+A written value is held from the cycle *W* in which the write takes effect.
+A TLP is handled on the new value when *F* ≥ *W* − 2, and on the old value
+otherwise. The table below gives *W* from events at the top-level ports. A
+change by a configuration reset of a bridge (4.4.7 of :doc:`registers`)
+follows the same rule, from the first cycle in which the reset values are
+held.
+
+==================== ============================================== ===================================
+Write                Event at the ports                             Takes effect in cycle *W*
+==================== ============================================== ===================================
+AXI4-Lite write      Write handshake in cycle *H*, with AWVALID,    *H* + 2, in which BVALID rises
+                     AWREADY, WVALID and WREADY high
+Configuration write  Its beat at ``phy_rx_i`` of port 0 in cycle    *L* + 18 in an idle switch, and
+                     *L*                                            never earlier
+==================== ============================================== ===================================
+
+A TLP whose first beat arrives in the cycle of the AXI write handshake or later
+is therefore handled on the value written, and one whose first beat arrived
+earlier is handled on the old value.
+
+A configuration write always fits in one beat. It takes effect once the
+internal completer has taken it from the buffer slice, so other traffic can
+delay it. The switch is idle for this purpose when every other TLP that it
+received or generated before cycle *L* has been sent or discarded by then, and
+no other TLP has its first beat at ``phy_rx_i`` of any port from cycle *L* to
+cycle *L* + 11. In every case the write takes effect no later than cycle
+*C* − 17, where *C* is the cycle in which the PHY of port 0 takes the first
+beat of the write's completion. Configuration writes take effect in the order
+in which their beats arrive, and a TLP is never handled on an older table than
+a TLP whose first beat arrived before it.
+
+A TLP whose first beat arrives after BVALID of an AXI write has risen, or after
+the PHY of port 0 has taken the completion of a configuration write, therefore
+always sees the values written.
+
+The hot-plug controllers, the MSI logic and the INTx wires of 3.12 act in each
+cycle on the values that the registers hold in that cycle, so a write acts on
+them from cycle *W*. Cycle *W* − 1 is the cycle of the write, after which the
+slot outputs change (3.9, 3.12.2) and a command takes effect (3.12.3). An
+interrupt event in the same cycle as a write is handled on the values held in
+that cycle, which are the old ones in cycle *W* − 1 and the new ones from
+cycle *W*. One exception applies. A write that clears MSI Enable already
+blocks, in its own cycle *W* − 1, a message that would otherwise be offered in
+cycle *W*, and the Pending Bit reads 0 from cycle *W*.
 
 3.6.4 Ordering
 --------------
@@ -653,9 +707,8 @@ register                                         cycle the configuration write i
 TLPs from several ports to one egress port       Order is free, subject to 3.6.4; arbitration is weighted
                                                  round robin over source ports
 TLPs on VC0 and VC1 to one egress port           Strict priority to VC1 by default, or weighted round robin
-Config write and a TLP routed by the same        The TLP is routed by the old or the new value as 3.6.3
-window                                           states, and always by the new one once the write has
-                                                 completed
+Configuration or AXI write and a TLP on any port The TLP is handled on the registers of cycle *F* + 2, for
+                                                 every field at once (3.6.3.1)
 Counter increment and AXI read in the same cycle The read returns the value before the increment
 Two bridges' windows overlap                     The lowest port number wins
 ================================================ ===========================================================
