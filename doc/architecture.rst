@@ -918,6 +918,43 @@ ERR_FATAL or ERR_NONFATAL for those errors. A Surprise Down triggers two cycles
 before the AER unit requests its message, so its request is kept apart and
 dropped when that earlier trigger fired.
 
+1.8.1 Configuration Path
+------------------------
+
+The registers of the eight bridges sit in the control slice, which drives the
+route table from them without a register stage. Each port slice registers the
+table once at its edge, so a port sees a change one cycle after the bridge
+registers hold it. A configuration write from port 0 passes the receive path
+and the buffer slice like any TLP bound for the internal function. At zero
+load the internal completer takes it 16 cycles after its beat at ``phy_rx_i``
+and writes the bridge register in the next cycle. An AXI write reaches the
+register in the cycle after its handshake. In either case the register holds
+the value from the cycle after the write.
+
+The ingress transaction layer decides on a TLP over three cycles, all on the
+table that the bridge registers hold two cycles after the first beat reaches
+``phy_rx_i`` (cycle *F* + 2). The stages read it as listed below.
+
+=================== ======= ========================================= ==============================
+Stage               Cycle   Decision                                  Table read
+=================== ======= ========================================= ==============================
+Header decode       *F* + 2 Ingress VC and TC check, credit charge    Control slice output, ahead of
+                                                                      the port's register
+Route compares      *F* + 3 Windows, bus ranges, egress VC and TC     Port register
+                            check, source bus range
+Destination         *F* + 4 Memory Space and Bus Master Enables,      Enables and ACS controls taken
+                            ACS checks and redirects, conversion      with the compares in *F* + 3
+=================== ======= ========================================= ==============================
+
+Header decode reads the control slice output because the credit charge of
+the next cycle needs the ingress VC. Only the TC/VC Maps and VC1 Enable of
+its own bridge take this path, and the rest of the table stays behind the
+port register. An assertion in the ingress transaction layer checks that
+the ingress VC agrees with the table of the route compares.
+
+The hot-plug, MSI and INTx logic in the control slice read the bridge
+registers directly, so they act on a write from the cycle after it.
+
 1.9 RAMs
 ========
 
