@@ -8,10 +8,11 @@ set chan  [open $::env(REPORTS_DIR)/pnr_figures.txt w]
 # ----------------------------------------------------------------------------
 # Cells and area
 # ----------------------------------------------------------------------------
-set cells  0
-set macros 0
-set area   0.0
-set dbu    [$block getDbUnitsPerMicron]
+set cells        0
+set macros       0
+set hold_buffers 0
+set area         0.0
+set dbu          [$block getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
@@ -19,11 +20,13 @@ foreach inst [$block getInsts] {
   }
   incr cells
   if {[$master isBlock]} { incr macros }
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} { incr hold_buffers }
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
 set die [$block getDieArea]
 puts $chan [format "%-18s %d"   pnr_cells    $cells]
 puts $chan [format "%-18s %d"   pnr_macros   $macros]
+puts $chan [format "%-18s %d"   hold_buffers $hold_buffers]
 puts $chan [format "%-18s %.1f" pnr_area_um2 $area]
 puts $chan [format "%-18s %.1f" die_um \
   [expr {double([$die dx]) / $dbu}]]

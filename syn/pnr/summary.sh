@@ -19,8 +19,8 @@ figure() {
 
 status=0
 {
-  printf '%-16s %7s %7s %9s %8s %8s %8s %8s %8s %8s %5s %8s %6s %-12s %6s\n' \
-    unit synth pnr area_um2 setup_WC tns_WC hold_WC setup_BC hold_BC nets \
+  printf '%-16s %7s %7s %6s %9s %8s %8s %8s %8s %8s %8s %5s %8s %6s %-12s %6s\n' \
+    unit synth pnr hold area_um2 setup_WC tns_WC hold_WC setup_BC hold_BC nets \
     drc unrouted layout equivalence time_s
   for unit in "$@"; do
     layout=$(figure "$unit" layout_verdict)
@@ -30,8 +30,9 @@ status=0
     eq_time=$(figure "$unit" equivalence_time_s)
     total=$(awk -v a="$synth_time" -v b="$layout_time" -v c="$eq_time" \
               'BEGIN {print a + b + c}')
-    printf '%-16s %7s %7s %9s %8s %8s %8s %8s %8s %8s %5s %8s %6s %-12s %6s\n' \
-      "$unit" "$(figure "$unit" synth_cells)" "$(figure "$unit" pnr_cells)" "$(figure "$unit" pnr_area_um2)" \
+    printf '%-16s %7s %7s %6s %9s %8s %8s %8s %8s %8s %8s %5s %8s %6s %-12s %6s\n' \
+      "$unit" "$(figure "$unit" synth_cells)" "$(figure "$unit" pnr_cells)" \
+      "$(figure "$unit" hold_buffers)" "$(figure "$unit" pnr_area_um2)" \
       "$(figure "$unit" setup_wns_ps_WC)" "$(figure "$unit" setup_tns_ps_WC)" \
       "$(figure "$unit" hold_wns_ps_WC)" "$(figure "$unit" setup_wns_ps_BC)" \
       "$(figure "$unit" hold_wns_ps_BC)" "$(figure "$unit" nets_routed)" \
