@@ -6,3 +6,6 @@
 # and removal checks are timed from clock tree synthesis on. The constraints
 # written by this step carry the change into routing and the final reports.
 unset_path_exceptions -from [get_ports rst_ni] -to [all_registers -async_pins]
+
+# One mode for each corner
+source [file join [file dirname [info script]] corner_modes.tcl]
