@@ -65,9 +65,7 @@ PNR_HOLD_UNITS               = gsw_buf_banks
 export HOLD_SLACK_MARGIN     = $(if $(filter $(PNR_UNIT),$(PNR_HOLD_UNITS)),20,0)
 
 export PRE_CTS_TCL           = $(PNR_DIR)/reset_timing.tcl
-export POST_CTS_TCL          = $(PNR_DIR)/hold_cts.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(PNR_DIR)/corner_modes.tcl
-export POST_GLOBAL_ROUTE_TCL = $(PNR_DIR)/hold_route.tcl
 export PRE_DETAIL_ROUTE_TCL  = $(PNR_DIR)/corner_modes.tcl
 export PRE_FINAL_REPORT_TCL  = $(PNR_DIR)/corner_modes.tcl
 
