@@ -29,8 +29,9 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 set_clock_transition $clock_slew [get_clocks clk_i]
 
 # Ports are timed against a virtual copy of the clock. Once the tree is
-# built, layout gives it the arrival of the clock at this unit's registers,
-# because the register in the neighbouring unit sits behind the same tree.
+# built, layout gives it the arrival of the clock at this unit's registers
+# at each corner, because the register in the neighbouring unit sits behind
+# the same tree.
 create_clock -name clk_io -period $clock_period
 
 set_clock_uncertainty -setup $clock_uncertainty [get_clocks {clk_i clk_io}]
