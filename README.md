@@ -120,14 +120,38 @@ to a virtual clock without a source is dropped once the clock tree is built.
 The floorplan hook keeps `clk_io` aligned with the tree instead: from clock
 tree synthesis on, every step gives `clk_io` a source latency equal to the
 arrival of `clk_i` at the unit's registers, so a port is timed as if the
-neighbouring register sat behind the same tree. The timing report shows this
-latency as the clock network delay of `clk_io`. In `gsw_hdr_store`
-(`make pnr-gsw_hdr_store`, `pnr_port_paths.rpt`) the reset input starts at
-395.4 ps on `clk_io` and ends at a register whose clock arrives at 358.1 ps at
-WC. The latency is taken from the WC tree for both corners, so output hold at
-BC is judged pessimistically and met with hold buffers, which the hold repair
-after the clock tree and after the global route may add up to half the cells
-of a unit (known issue `port-hold`).
+neighbouring register sat behind the same tree. A timing mode gives a virtual
+clock one latency for all its corners, so the layout times each corner in a
+mode of its own, with the same constraints, and `clk_io` takes the arrival of
+the tree at that corner alone. `syn/pnr/corner_modes.tcl` sets the modes up
+before clock tree synthesis, global routing, detailed routing and the final
+report. The timing report shows the latency as the clock network delay of
+`clk_io`, with the mode of the path. In `gsw_hdr_store`
+(`make pnr-gsw_hdr_store`, `pnr_port_paths.rpt`) it is 326.0 ps early and
+371.5 ps late at WC, and 201.6 ps and 225.7 ps at BC.
+
+The table below compares two units laid out with one mode over both corners,
+where output hold at BC was judged against the WC tree, and with a mode for
+each corner (`make pnr-gsw_hdr_store`, `make pnr-gsw_dl_rx`). Hold buffers
+are the cells that the hold repair adds (`hold_buffers` of the summary).
+Every layout routed with no open net and no violation and was proved equal
+to its RTL. The layouts with one mode also ran the hold repair a second time,
+with a higher buffer limit, after the clock tree and after the global route.
+With a mode for each corner and that second repair, `gsw_hdr_store` had 8,459
+hold buffers and 62,235 cells, so the second repair is no longer run.
+
+| Unit | Modes | Cells after synthesis | Hold buffers | Cells after layout | Setup WC | Hold WC | Setup BC | Hold BC | Layout time |
+|---|---|---|---|---|---|---|---|---|---|
+| `gsw_hdr_store` | one | 38,372 | 40,936 | 94,925 | +192.1 ps | +57.6 ps | +709.5 ps | +25.7 ps | 1,257 s |
+| `gsw_hdr_store` | one for each corner | 38,372 | 5,392 | 59,168 | +257.1 ps | +17.1 ps | +994.5 ps | +13.1 ps | 457 s |
+| `gsw_dl_rx` | one | 6,079 | 1,515 | 8,821 | +626.5 ps | +16.3 ps | +1,152.7 ps | +12.6 ps | 194 s |
+| `gsw_dl_rx` | one for each corner | 6,079 | 6 | 7,311 | +617.3 ps | +19.3 ps | +1,212.2 ps | +19.3 ps | 89 s |
+
+In `gsw_hdr_store` the hold repair adds 2,159 buffers after the clock tree,
+where 839 ends miss hold by up to 19.6 ps (the worst at the write data of a
+RAM macro), and 3,233 after the global route, where 12 ends miss by up to
+3.6 ps. Layout times were measured with three cores a unit, beside other
+layouts.
 
 The logic of the slices outside the units is not laid out. `make pnr-glue`
 synthesizes each module that holds units with those units left as empty
@@ -175,7 +199,7 @@ the section of the specification that sets it.
 | Issue pipeline model, 12-bit counts that wrap, rewinds walked over several cycles | 153,136 states, no error | no error | `make model` |
 | Planted faults | 38 rows: 34 killed, 2 proved equivalent (faults 5 and 10), faults 1 and 31 waived | every one killed, proved or waived (two waivers at most) | `make mutants` |
 | Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 12 of 12 proved, all full (none bounded) | every proof complete | `make formal` |
-| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | all 22 units routed with no open net and no violation, setup and hold met at WC and BC (worst setup +67.2 ps in `gsw_buf_link`, worst hold +5.3 ps in `gsw_buf_discard`) and proved equal to their RTL, in one `make pnr` call on the RTL before the last changes to the write matching; `gsw_buf_sched` (worst setup +147.7 ps, worst hold +17.8 ps) and `gsw_buf_ing` (+862.7 ps, +15.2 ps) laid out again alone on this RTL, clean and proved equal | every unit in one call | `make pnr`; `make pnr-gsw_buf_sched`, `make pnr-gsw_buf_ing` |
+| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | all 22 units routed with no open net and no violation, setup and hold met at WC and BC (worst setup +67.2 ps in `gsw_buf_link`, worst hold +5.3 ps in `gsw_buf_discard`) and proved equal to their RTL, in one `make pnr` call on the RTL before the last changes to the write matching; `gsw_buf_sched` (worst setup +147.7 ps, worst hold +17.8 ps) and `gsw_buf_ing` (+862.7 ps, +15.2 ps) laid out again alone on this RTL, clean and proved equal; with a timing mode for each corner, `gsw_hdr_store`, `gsw_dl_rx`, `gsw_link_ctrl`, `gsw_dl_tx`, `gsw_tl_rx`, `gsw_buf_banks` and `gsw_buf_link` laid out again alone on this RTL, clean and proved equal (worst setup +257.1 ps in `gsw_hdr_store`, worst hold +11.2 ps in `gsw_buf_link` at WC and `gsw_tl_rx` at BC) | every unit in one call | `make pnr`; `make pnr-gsw_buf_sched`, `make pnr-gsw_buf_ing`; `make pnr-<unit>` for the seven units |
 | Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 585,010 cells) and the control slice (83,176 cells) within `make pnr`, and for the core slice of this RTL (1,084,532 cells) | passes | `make gate`; `make gate-gsw_core` |
 | Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.3% of 5,134 lines, 94.3% of 1,757 branches, 75 of 76 cover points (160 of 167 runs; the seven missing runs failed on the withdrawn model change, and the missing cover point, `cover_masked_pending`, is reached only by `msi_mask`) | 90%, 90%, every cover point | `make coverage` |
 
@@ -195,7 +219,9 @@ start) and in Verilator (all five seeds of `random_mix_irq`, `msi_mask`,
 `hp_surprise_removal` and `vc_leave_issue`). `make synth`, `make pnr`
 (which runs `make gate`) and `make pnr-glue` were run outside CI, `make pnr`
 on the RTL before the last changes to the write matching, whose two units
-were then laid out again alone. The logic of the slices outside the units is
+were then laid out again alone. That call timed both corners in one mode.
+Seven units were laid out again alone with a mode for each corner, and the
+other fifteen were not. The logic of the slices outside the units is
 not laid out.
 
 The cells of every unit after `make synth` are listed below, the port slice
