@@ -199,7 +199,7 @@ the section of the specification that sets it.
 | Issue pipeline model, 12-bit counts that wrap, rewinds walked over several cycles | 153,136 states, no error | no error | `make model` |
 | Planted faults | 38 rows: 34 killed, 2 proved equivalent (faults 5 and 10), faults 1 and 31 waived | every one killed, proved or waived (two waivers at most) | `make mutants` |
 | Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 12 of 12 proved, all full (none bounded) | every proof complete | `make formal` |
-| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | all 22 units routed with no open net and no violation, setup and hold met at WC and BC (worst setup +67.2 ps in `gsw_buf_link`, worst hold +5.3 ps in `gsw_buf_discard`) and proved equal to their RTL, in one `make pnr` call on the RTL before the last changes to the write matching; `gsw_buf_sched` (worst setup +147.7 ps, worst hold +17.8 ps) and `gsw_buf_ing` (+862.7 ps, +15.2 ps) laid out again alone on this RTL, clean and proved equal; with a timing mode for each corner, `gsw_hdr_store`, `gsw_dl_rx`, `gsw_link_ctrl`, `gsw_dl_tx`, `gsw_tl_rx`, `gsw_buf_banks` and `gsw_buf_link` laid out again alone on this RTL, clean and proved equal (worst setup +257.1 ps in `gsw_hdr_store`, worst hold +11.2 ps in `gsw_buf_link` at WC and `gsw_tl_rx` at BC) | every unit in one call | `make pnr`; `make pnr-gsw_buf_sched`, `make pnr-gsw_buf_ing`; `make pnr-<unit>` for the seven units |
+| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | all 22 units routed with no open net and no violation, setup and hold met at WC and BC (worst setup +67.2 ps in `gsw_buf_link`, worst hold +5.3 ps in `gsw_buf_discard`) and proved equal to their RTL, in one `make pnr` call on the RTL before the last changes to the write matching; `gsw_buf_sched` (worst setup +147.7 ps, worst hold +17.8 ps) and `gsw_buf_ing` (+862.7 ps, +15.2 ps) laid out again alone on this RTL, clean and proved equal; with a timing mode for each corner, all 22 units laid out again one by one on this RTL, clean and proved equal (worst setup +155.8 ps in `gsw_buf_sched`, worst hold +11.2 ps in `gsw_buf_link` at WC and `gsw_tl_rx` at BC, most cells 43,095 in `gsw_buf_acct`), in 3,914 s of synthesis, layout and equivalence in all, two units at a time | every unit in one call | `make pnr`; `make pnr-gsw_buf_sched`, `make pnr-gsw_buf_ing`; `make pnr-<unit>` for each of the 22 units |
 | Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 585,010 cells) and the control slice (83,176 cells) within `make pnr`, and for the core slice of this RTL (1,084,532 cells) | passes | `make gate`; `make gate-gsw_core` |
 | Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.3% of 5,134 lines, 94.3% of 1,757 branches, 75 of 76 cover points (160 of 167 runs; the seven missing runs failed on the withdrawn model change, and the missing cover point, `cover_masked_pending`, is reached only by `msi_mask`) | 90%, 90%, every cover point | `make coverage` |
 
@@ -220,8 +220,9 @@ start) and in Verilator (all five seeds of `random_mix_irq`, `msi_mask`,
 (which runs `make gate`) and `make pnr-glue` were run outside CI, `make pnr`
 on the RTL before the last changes to the write matching, whose two units
 were then laid out again alone. That call timed both corners in one mode.
-Seven units were laid out again alone with a mode for each corner, and the
-other fifteen were not. The logic of the slices outside the units is
+With a mode for each corner every unit was laid out again by its own
+`make pnr-<unit>` call, not in one `make pnr` call, and `make gate` was not
+run again. The logic of the slices outside the units is
 not laid out.
 
 The cells of every unit after `make synth` are listed below, the port slice
