@@ -16,7 +16,7 @@ BUILDS := gsw_top gsw_port gsw_core gsw_ctrl
 # simulation agree, which slang's extra set reports as redundant
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default
 
-.PHONY: all lint test elab coverage formal model mutants clean venv
+.PHONY: all lint test regress elab coverage formal model mutants clean venv
 
 all: lint test elab
 
@@ -49,14 +49,17 @@ lint:
 # ----------------------------------------------------------------------------
 # Test: unit and top-level tests in the simulator and in Verilator
 # ----------------------------------------------------------------------------
+# make regress adds the simulator's random-start runs and further seeds, which
+# CI leaves out for its time on two cores.
+#
 # The root-complex test runs under cocotb from a virtual environment of its
 # own. A failed install leaves that test to fail, not the others.
 COCOTB_VENV ?= $(BUILD)/venv
 export COCOTB_VENV
 
-test:
+test regress:
 	@$(MAKE) --no-print-directory venv || echo "cocotb environment not installed"
-	@$(ROOT)/dv/run_tests.sh $(BUILD)/test $(JOBS) $(SIM_RUN) $(COCOTB_RUN)
+	@$(ROOT)/dv/run_tests.sh $(BUILD)/$@ $(JOBS) $(SIM_RUN) $(COCOTB_RUN) $@
 
 venv: $(COCOTB_VENV)/installed
 
@@ -92,10 +95,13 @@ coverage:
 	  $(BUILD)/results/coverage.txt
 
 # ----------------------------------------------------------------------------
-# Formal: property proofs of the units, two at a time
+# Formal: property proofs of the units
 # ----------------------------------------------------------------------------
+# One proof for every four cores, because CI runs them beside make test
+FORMAL_JOBS := $(shell echo $$(( $(JOBS) / 4 > 0 ? $(JOBS) / 4 : 1 )))
+
 formal:
-	@$(ROOT)/dv/formal/run.sh $(BUILD)/formal 2
+	@$(ROOT)/dv/formal/run.sh $(BUILD)/formal $(FORMAL_JOBS)
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)

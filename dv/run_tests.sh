@@ -1,20 +1,8 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run_tests.sh : run every listed test and record the verdicts
+# run_tests.sh : run the listed tests and record the verdicts
 # ============================================================================
-# usage: run_tests.sh OUTDIR JOBS SIM_RUN COCOTB_RUN
-#   Every line of dv/tests/tests.list, dv/bfm/tests.list and
-#   dv/unit/*/tests.list is "NAME TOP SEED [PLUSARGS...]". Every test runs in
-#   the simulator and in Verilator, and top-level tests also run in the
-#   simulator from a random start state. The Verilator builds carry line,
-#   branch and cover-point coverage, and each Verilator run writes its own
-#   file to OUTDIR/coverage. A test passes when it exits cleanly
-#   and prints "RESULT: PASS NAME" with its own name or the name given by
-#   +TEST. A failing test named in dv/known_issues.txt is recorded as KNOWN,
-#   not FAIL; a line "NAME.vl" there covers the Verilator run alone. Lines of
-#   dv/cocotb/tests.list are "NAME TOP SEED MODULE" and run in the simulator
-#   only, first, because they are the longest. Each simulator run takes
-#   SIM_CORES cores (one by default), so JOBS / SIM_CORES of them run at once.
+# usage: run_tests.sh OUTDIR JOBS SIM_RUN COCOTB_RUN [test|regress]
 set -uo pipefail
 
 mkdir -p "$1"
@@ -24,13 +12,29 @@ sim_jobs=$((jobs / ${SIM_CORES:-1}))
 ((sim_jobs > 0)) || sim_jobs=1
 sim_run=$3
 cocotb_run=$4
+scope=${5:-test}
 dv=$(cd "$(dirname "$0")" && pwd)
+case $scope in
+  test | regress) ;;
+  *)
+    echo "unknown scope $scope"
+    exit 1
+    ;;
+esac
 rm -rf "$outdir/coverage"
 mkdir -p "$outdir/logs" "$outdir/coverage"
 
 # ----------------------------------------------------------------------------
 # Runs: NAME FILELIST TOP SEED INIT PLUSARGS
 # ----------------------------------------------------------------------------
+# Every line runs once in Verilator, where the top-level testbench starts
+# from a random state. In the simulator, make test runs the first line of each
+# test four-state and leaves the further seeds of that test to Verilator.
+# make regress runs every line four-state and every top-level line from a
+# random start as well. The simulator's random-start runs compile the
+# testbench each time, and on a two-core machine they and the further seeds
+# would hold CI past its bound.
+declare -A seen
 runs=$outdir/runs.txt
 vruns=$outdir/verilator_runs.txt
 vbuilds=$outdir/verilator_builds.txt
@@ -45,15 +49,26 @@ for list in "$dv"/tests/tests.list "$dv"/bfm/tests.list "$dv"/unit/*/tests.list;
   [[ -f $list ]] || continue
   listdir=$(dirname "$list")
   filelist=$listdir/files.f
-  [[ $listdir == "$dv/tests" ]] && filelist=$dv/tb/files.f
+  init=zero
+  if [[ $listdir == "$dv/tests" ]]; then
+    filelist=$dv/tb/files.f
+    init=random
+  fi
   while read -r name top seed plusargs; do
     [[ -z ${name:-} || $name == \#* ]] && continue
-    echo "$name $filelist $top $seed x ${plusargs:-}" >> "$runs"
-    if [[ $listdir == "$dv/tests" ]]; then
+    test_name=$name
+    for arg in ${plusargs:-}; do
+      [[ $arg == +TEST=* ]] && test_name=${arg#+TEST=}
+    done
+    if [[ -z ${seen[$top.$test_name]:-} || $scope == regress ]]; then
+      echo "$name $filelist $top $seed x ${plusargs:-}" >> "$runs"
+    fi
+    seen[$top.$test_name]=1
+    if [[ $init == random && $scope == regress ]]; then
       echo "$name.rinit $filelist $top $seed random ${plusargs:-}" >> "$runs"
     fi
     echo "$name.vl $filelist $top $seed verilator ${plusargs:-}" >> "$vruns"
-    grep -q -x "$top $filelist" "$vbuilds" || echo "$top $filelist" >> "$vbuilds"
+    grep -q "^$top " "$vbuilds" || echo "$top $filelist $init" >> "$vbuilds"
   done < "$list"
 done
 
@@ -80,15 +95,17 @@ longest_first "$vruns"
 # jobs. Grouped, the top-level build leaves a few units of tens of megabytes
 # to the end, and with two groups the compiler ran out of memory on one.
 build_one() {
-  local top=$1 filelist=$2
+  local top=$1 filelist=$2 init=$3
   local start=$SECONDS
   local status=0
+  local options=()
+  [[ $init == random ]] && options=(+define+GSW_RANDOM_INIT --x-initial unique)
   rm -rf "$outdir/verilator/$top"
   mkdir -p "$outdir/verilator/$top"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -fno-gate --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j "$jobs" \
-    --coverage-line --coverage-user \
+    --coverage-line --coverage-user "${options[@]}" \
     -Mdir "$outdir/verilator/$top" -F "$filelist" --top-module "$top" -o "$top" \
     > "$outdir/logs/verilator_build_$top.log" 2>&1 || status=$?
   if [[ $status -eq 0 ]]; then
@@ -104,6 +121,8 @@ export outdir jobs
 # ----------------------------------------------------------------------------
 # Runs and verdicts
 # ----------------------------------------------------------------------------
+# A run passes when it exits cleanly and prints RESULT: PASS with its own name
+# or the name given by +TEST
 run_one() {
   local name=$1 filelist=$2 top=$3 seed=$4 init=$5
   shift 5
@@ -114,8 +133,10 @@ run_one() {
       > "$log" 2>&1 || status=$?
   elif [[ $init == verilator ]]; then
     local binary=$outdir/verilator/$top/$top
+    local start=()
+    grep -q "^$top .* random$" "$outdir/verilator_builds.txt" && start=(+verilator+rand+reset+2)
     if [[ -x $binary ]]; then
-      (cd "$outdir/verilator/$top" && timeout 1200 "$binary" +verilator+seed+"$seed" \
+      (cd "$outdir/verilator/$top" && timeout 1200 "$binary" +verilator+seed+"$seed" "${start[@]}" \
          +verilator+coverage+file+"$outdir/coverage/$name.dat" "$@") \
         > "$log" 2>&1 || status=$?
     else
@@ -147,8 +168,8 @@ export sim_run cocotb_run vruns
 # Each testbench's Verilator runs start as soon as its own build is done,
 # because the top-level build is the longest step of the suite
 build_and_run() {
-  local top=$1 filelist=$2
-  build_one "$top" "$filelist"
+  local top=$1 filelist=$2 init=$3
+  build_one "$top" "$filelist" "$init"
   local start=$SECONDS
   awk -v top="$top" '$3 == top' "$vruns" |
     xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ > "$outdir/verdicts_$top.txt"
@@ -156,12 +177,15 @@ build_and_run() {
 }
 export -f build_and_run
 
-# The largest testbench goes first, and two build at a time
+# The largest testbench goes first. Two build at a time where there are four
+# cores or more, because a second build beside the top-level one on two cores
+# only delays it.
+lanes=$((jobs >= 4 ? 2 : 1))
 rm -f "$outdir"/verdicts_*.txt
 vlanes=
 if [[ -s $vbuilds ]]; then
   { grep "^tb_top " "$vbuilds"; grep -v "^tb_top " "$vbuilds"; } |
-    xargs -P 2 -L 1 bash -c 'build_and_run "$@"' _ > "$outdir/logs/verilator_lanes.log" 2>&1 &
+    xargs -P "$lanes" -L 1 bash -c 'build_and_run "$@"' _ > "$outdir/logs/verilator_lanes.log" 2>&1 &
   vlanes=$!
 fi
 
@@ -183,8 +207,8 @@ if [[ -n $vlanes ]]; then
   echo "Verilator builds and runs: $((SECONDS - start)) s"
 fi
 
-# Known issues
-results=$outdir/../results/test.txt
+# Known issues, where a line NAME.vl covers the Verilator run alone
+results=$outdir/../results/$scope.txt
 mkdir -p "$(dirname "$results")"
 : > "$results"
 while read -r verdict name; do
@@ -198,8 +222,8 @@ while read -r verdict name; do
   echo "$verdict $name" >> "$results"
 done < <(sort -k2 "$outdir/verdicts.txt")
 
-# Figures come from the simulator runs alone
-find "$outdir/logs" -name "*.log" ! -name "*.vl.log" -exec grep -h "^FIGURE:" {} + 2>/dev/null | sort -u
+# Figures, each with the run that printed it
+(cd "$outdir/logs" && grep -H "^FIGURE:" -- *.log 2>/dev/null | sed 's/[.]log:FIGURE:/:/' | sort)
 cat "$results"
 echo "$(grep -c ^PASS "$results") passed, $(grep -c ^FAIL "$results") failed, $(grep -c ^KNOWN "$results") known issues"
 ! grep -q ^FAIL "$results"
