@@ -9,9 +9,11 @@
 The switch is verified by a module-based SystemVerilog testbench written from
 this specification, not from the RTL. Expected values come
 from a transaction-level reference model, from the link-partner models and
-from the specification, never from the design. Every test runs in the simulator
-with assertions on, top-level tests from a four-state start and from a random
-start state, and every unit and top-level test also runs in Verilator.
+from the specification, never from the design. In CI every test runs with
+assertions on in the simulator from a four-state start and again in Verilator,
+where the top-level tests start from a random state. ``make regress`` also
+runs every top-level test in the simulator from a random start state
+(section 5.8).
 
 5.1 Testbench
 =============
@@ -469,8 +471,8 @@ cycle after reset. Each property is written once as an expression. The prover
 takes it as an immediate assertion, and ``dv/formal/gsw_fv_bind.sv`` binds the
 same properties into every instance of the unit in the top-level testbench as
 concurrent assertions, where the interface rules are asserted too.
-``make formal`` runs every proof, two at a time, and writes
-``build/results/formal.txt``. A proof passes only when it is complete, so an
+``make formal`` runs every proof, with a quarter as many at once as there are
+cores (at least one), and writes ``build/results/formal.txt``. A proof passes only when it is complete, so an
 undecided proof fails.
 
 The proofs are listed below. Every proof that passes is full (it holds in
@@ -582,8 +584,8 @@ top-level tests of ``make test``. The Verilator build of every testbench is
 instrumented for lines, branches and cover points, and every Verilator run
 writes a coverage file of its own. ``make coverage`` merges these files with
 verilator_coverage and grades each file under ``rtl/`` from the merged data.
-The simulator counts no coverage, so the runs from a random start state and
-the root-complex test add none.
+The simulator counts no coverage, so its runs and the root-complex test add
+none. The top-level runs in Verilator start from a random state.
 
 A line is covered when a statement block that spans it has run. A branch is
 one outcome of an ``if``, an ``else``, a ``case`` item or a conditional
@@ -640,6 +642,32 @@ list of missed lines and branches are written to ``build/coverage``.
 
 5.8 Runs Outside CI
 ===================
+
+``make test`` in CI and ``make regress`` outside it use the same run script,
+test lists and known issues, print the same verdict lines and end with the
+same closing line. The runs of each are given below. A further seed is a line
+whose ``+TEST`` an earlier line of the same testbench already runs (for
+example ``random_mix_irq_s1002``).
+
+=============================== ======================== ======================
+Runs                            ``make test`` (CI)       ``make regress``
+=============================== ======================== ======================
+Simulator, four-state start     every line but further   every line
+                                seeds
+Simulator, random start state   none                     every top-level line
+Verilator                       every line               every line
+Root-complex test               yes                      yes
+=============================== ======================== ======================
+
+In Verilator the top-level testbench is built with ``GSW_RANDOM_INIT`` and
+every variable without an initial value starts from a value drawn from the
+run's seed, so each
+top-level test runs from a random start state in CI as well. The unit
+testbenches start from zero there. CI leaves the simulator's random-start
+runs and further seeds to ``make regress`` because of its time on a two-core
+machine. A random-start run compiles the testbench anew, where the four-state
+runs of a testbench share one compile, and the further seeds still run in
+Verilator in CI.
 
 Place and route, the equivalence of the routed netlists and the gate-level
 tests were run in one call of ``make pnr`` on the RTL of this tree, and

@@ -74,29 +74,45 @@ slave.
 
 The test command is `.ci/run`, which runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants` and ends with
-a line `N passed, N failed`. `make test` starts first, because the Verilator
-build of the top-level testbench and its runs are the longest path. Lint,
-elaboration and the proofs start beside it at full priority, and the
-simulator runs and planted faults take the cores that the Verilator lanes
-leave. Each simulator run takes one core. `make formal` proves the
-properties in `dv/formal` with SymbiYosys, and the same properties are bound
-into the testbench as assertions.
-`.ci/run` installs the packages it needs where they are missing, and stops with one
-line naming any tool it cannot install. `make test` runs every unit and
-top-level test in the simulator and in Verilator, and the top-level tests once
-more from a random start state. Verilator builds each testbench once, with
+a line `N passed, N failed`. It installs the packages it needs where they are
+missing, and stops with one line naming any tool it cannot install. Every job
+count follows the cores that the run may use (`nproc`, which follows
+`taskset`). `make test` starts first, because the Verilator build of the
+top-level testbench and its runs are the longest path. Lint, elaboration and
+the proofs start beside it at full priority, and the simulator runs and
+planted faults take the cores that the Verilator lanes leave. Each simulator
+run takes one core. `make formal` proves the properties in `dv/formal` with
+SymbiYosys, and the same properties are bound into the testbench as
+assertions.
+
+`make test` runs every line of every `tests.list` in Verilator, and the first
+line of each test in the simulator from a four-state start. Verilator builds the top-level
+testbench with `GSW_RANDOM_INIT` and starts each of its runs from a random
+state drawn from the run's seed (`+verilator+rand+reset+2`), so every
+top-level test also runs from a random start in CI. The unit testbenches
+start from zero in Verilator. Verilator builds each testbench once, with
 line, branch and cover-point coverage and its per-cycle code optimized, while
-the simulator runs, and the Verilator runs of a testbench start as soon as its
-build is done. The simulator keeps the compile of a testbench for the
-four-state runs that follow it. Random-start runs redraw the switch's start
-state from their seed at time 0, which lets the simulator take its faster
-two-state form, and still compile for every run. Planted-fault runs start
-with the longest tests and stop at their first error.
-`make coverage` then merges the coverage of every Verilator run and grades
-the RTL against its targets. The root-complex test (`dv/cocotb`) runs in the
-simulator under cocotb 2.1 with cocotbext-pcie 0.2.16, which `make test`
-installs from PyPI into a virtual environment in the build folder.
-`make test BUILD=DIR` keeps its outputs in DIR.
+the simulator runs, and the Verilator runs of a testbench start as soon as
+its build is done. The simulator keeps the compile of a testbench for the
+four-state runs that follow it. Planted-fault runs start with the longest
+tests and stop at their first error. `make coverage` then merges the
+coverage of every Verilator run and grades the RTL against its targets. The
+root-complex test (`dv/cocotb`) runs in the simulator under cocotb 2.1 with
+cocotbext-pcie 0.2.16, which `make test` installs from PyPI into a virtual
+environment in the build folder. `make test BUILD=DIR` keeps its outputs in
+DIR.
+
+`make regress` runs outside CI. It runs everything that `make test` runs and
+adds every top-level test in the simulator from a random start state, and
+every further seed of a test (a line whose `+TEST` an earlier line already
+runs) in the simulator from a four-state start. It uses the same run script,
+lists, known issues and verdict lines, ends with the same closing line and
+writes `build/results/regress.txt`. CI leaves these runs to `make regress`
+because of its time on a two-core machine. Each random-start run compiles
+the testbench anew, where the four-state runs share one compile, and the
+further seeds still run in Verilator in CI. The runs of both targets are
+listed in verification 5.8.
+
 `make model` checks the protocol models and `make synth` synthesizes each slice
 at full size and reports the cells of every unit (both outside CI). `make pnr`,
 also outside CI, lays out the port slice and the buffer-and-queue slice unit by
