@@ -476,9 +476,9 @@ package gsw_model_pkg;
     logic [31:0] w1c    [int];
     logic [31:0] known  [int];
 
-    function new(int port_number);
+    function new(int port_number, bit blank = 1'b0);
       port = port_number;
-      reset();
+      if (!blank) reset();
     endfunction
 
     function void reset();
@@ -592,6 +592,15 @@ package gsw_model_pkg;
         value      = 32'h0;
         known_bits = 32'hFFFF_FFFF;
       end
+    endfunction
+
+    // A copy is made blank, because reset() calls the interrupt model, which would
+    // clear the levels and wires of the live bridge of the same port.
+    function gsw_bridge copy();
+      gsw_bridge twin;
+      twin      = new(port, 1'b1);
+      twin.regs = regs;
+      return twin;
     endfunction
 
     function bit vc1_enable();
@@ -766,6 +775,19 @@ package gsw_model_pkg;
     int          release_requests[$];
     longint      release_taken[$];
 
+    // Route tables from before each register write, each with the cycle in which the
+    // write takes effect. A TLP is handled on the table of two cycles after its first
+    // beat. A configuration write takes effect 18 cycles after its beat in an idle
+    // switch and may take longer under load, which is not modelled.
+    localparam longint TABLE_HISTORY   = 4096;
+    localparam int     TABLE_DELAY     = 2;
+    localparam int     CFG_WRITE_TAKES = 18;
+    localparam int     AXI_WRITE_TAKES = 2;
+    typedef gsw_bridge table_t[NUM_PORTS];
+    table_t      prior_tables[$];
+    longint      prior_effect[$];
+    table_t      live_bridges;
+
     function new();
       for (int port = 0; port < NUM_PORTS; port++) begin
         bridges[port] = new(port);
@@ -796,6 +818,40 @@ package gsw_model_pkg;
       contain_requests.delete();
       release_requests.delete();
       release_taken.delete();
+      prior_tables.delete();
+      prior_effect.delete();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Route table at a TLP's first beat
+    // ------------------------------------------------------------------------
+    function void keep_table(longint takes_effect);
+      table_t tables;
+      while (prior_effect.size() != 0 && prior_effect[0] < now - TABLE_HISTORY) begin
+        void'(prior_tables.pop_front());
+        void'(prior_effect.pop_front());
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        tables[port] = bridges[port].copy();
+      end
+      prior_tables.push_back(tables);
+      prior_effect.push_back(takes_effect);
+    endfunction
+
+    // Only the pure checks and routing may run between these two calls, because every
+    // write must reach the live bridges.
+    function void use_table_at(longint first_beat);
+      live_bridges = bridges;
+      for (int index = 0; index < prior_effect.size(); index++) begin
+        if (first_beat + TABLE_DELAY < prior_effect[index]) begin
+          bridges = prior_tables[index];
+          return;
+        end
+      end
+    endfunction
+
+    function void use_live_table();
+      bridges = live_bridges;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -942,6 +998,7 @@ package gsw_model_pkg;
     // Register write from the management window
     function void mgmt_write(int bridge, int index, logic [3:0] byte_enable, logic [31:0] data,
                              longint taken = -1);
+      keep_table(((taken >= 0) ? taken : now) + AXI_WRITE_TAKES);
       bridges[bridge].write(index, byte_enable, data);
       check_release(bridge, taken);
     endfunction
@@ -1421,6 +1478,7 @@ package gsw_model_pkg;
       completer   = bridge_id(bridge);
       bus_write   = request.has_data() && request.cfg_dw_index() == CFG_BUS_NUMBERS;
       if (request.has_data()) begin
+        keep_table(now + CFG_WRITE_TAKES);
         if (!bridge_held(bridge)) begin
           bridges[bridge].write(request.cfg_dw_index(), byte_enable, byte_swap(request.dws[3]));
         end
@@ -2329,12 +2387,15 @@ package gsw_model_pkg;
     function void predict(int src, gsw_ref_tlp tlp);
       route_t route;
       string  reason;
+      string  acs_reason;
+      bit     malformed;
+      bit     violation;
+      int     route_vc;
       gsw_ref_tlp expected;
 
       current        = tlp;
       tlp.src        = src;
       tlp.serial     = serial++;
-      tlp.ingress_vc = model.bridges[src].tc_vc(tlp.tc());
       // A port that holds its link disabled is in DL_Inactive and may drop what it
       // receives before LinkUp falls
       loose          = model.contained[src] || disable_since_up[src];
@@ -2347,15 +2408,29 @@ package gsw_model_pkg;
         return;
       end
 
-      if (model.is_malformed(src, tlp, reason)) begin
+      // Checks, route and VCs on the table of the first beat
+      model.use_table_at(sb.ingress_start);
+      tlp.ingress_vc = model.bridges[src].tc_vc(tlp.tc());
+      malformed      = model.is_malformed(src, tlp, reason);
+      violation      = !malformed && model.acs_violation(src, tlp, acs_reason);
+      route_vc       = 0;
+      if (!malformed && !violation) begin
+        route = model.route(src, tlp);
+        if (route.dest >= 0 && route.dest < NUM_PORTS) begin
+          route_vc = model.egress_vc(route.dest, tlp.tc());
+        end
+      end
+      model.use_live_table();
+
+      if (malformed) begin
         model.malformed[src]++;
         if (verbose) $display("[MODEL] port %0d malformed (%s): %s", src, reason, tlp.sprint());
         log_tlp_error(src, UNC_MALFORMED, 1'b0, tlp);
         return;
       end
 
-      if (model.acs_violation(src, tlp, reason)) begin
-        if (verbose) $display("[MODEL] port %0d %s: %s", src, reason, tlp.sprint());
+      if (violation) begin
+        if (verbose) $display("[MODEL] port %0d %s: %s", src, acs_reason, tlp.sprint());
         log_tlp_error(src, UNC_ACS_VIOLATION, !tlp.is_posted(), tlp);
         if (tlp.is_posted()) begin
           model.acs_drops[src]++;
@@ -2365,7 +2440,6 @@ package gsw_model_pkg;
         return;
       end
 
-      route = model.route(src, tlp);
       if (verbose) begin
         $display("[MODEL] @%0d port %0d %s -> %s dest %0d %s", cycle, src, tlp.sprint(),
                  route.kind.name(), route.dest, route.reason);
@@ -2377,7 +2451,7 @@ package gsw_model_pkg;
           if (route.kind == ROUTE_CONVERT) begin
             expected.dws[0][28:24] = TYPE_CFG0;
           end
-          expected.egress_vc = model.egress_vc(route.dest, tlp.tc());
+          expected.egress_vc = route_vc;
           if (tlp.dw0().ep) begin
             log_tlp_error(src, UNC_POISONED, 1'b1, tlp);
           end
@@ -2593,6 +2667,8 @@ package gsw_model_pkg;
       if (measuring) begin
         tlps_received[port]++;
       end
+      tlp.start_cycle  = rx_start_cycle[port];
+      tlp.routed_cycle = cycle;
       ingress_log[port].push_back(tlp);
       sb.ingress_start = rx_start_cycle[port];
       predict(port, tlp);
