@@ -130,6 +130,15 @@ completer_hold             Back-to-back configuration and locked reads while por
                            completion credits
 acs_redirect_both          P2P Request and Completion Redirect together on one bridge, then cleared
 axi_stall                  BREADY and RREADY held back by the manager, reads after writes, SLVERR
+config_write_beats         Configuration writes that grow the window of bridge 3 over ports 4 to 6,
+                           take TC6 out of the VC0 map of bridge 2 and set Interrupt Disable of
+                           bridge 3 with its hot-plug level held, each raced by two 61 to 64-DW
+                           writes on other ports sent 26 cycles before to 22 cycles after it. Each
+                           write is undone by the next race of its kind. Every TLP must be
+                           delivered, dropped as malformed or answered as the model predicts on the
+                           table of its first beat, and the INTx messages must follow every write.
+                           The sweep must reach first beats 0, 15 and 16 cycles and last beats 0
+                           and 16 cycles after the write's beat
 ========================== ===========================================================================
 
 5.2.2 Credits and Flow Control

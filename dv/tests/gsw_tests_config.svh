@@ -818,6 +818,237 @@ task automatic test_completer_hold();
 endtask
 
 // ============================================================================
+// Configuration writes against TLP beats
+// ============================================================================
+// Bridge 3's memory window grows over the windows of ports 4 to 6, which it
+// then claims as the lowest port. TC6 leaves the VC0 map of bridge 2, so a TC6
+// TLP into or out of port 2 is malformed. Interrupt Disable of bridge 3 turns
+// the INTA wire of its held hot-plug level off and on. Each race starts from a
+// quiet switch, so every write takes effect 18 cycles after its beat.
+typedef enum int {
+  BEAT_WINDOW,
+  BEAT_TC_MAP,
+  BEAT_INTERRUPT
+} beat_write_e;
+
+localparam int          BEAT_KINDS        = 3;
+localparam int          BEAT_WINDOW_PORT  = 3;
+localparam int          BEAT_WINDOW_SPAN  = 4;
+localparam int          BEAT_MAP_PORT     = 2;
+localparam int          BEAT_TC           = 6;
+localparam bit [31:0]   BEAT_VC0_FULL     = 32'h0000_00FF;
+localparam bit [31:0]   BEAT_VC0_NO_TC6   = 32'h0000_00BF;
+localparam int          BEAT_IRQ_PORT     = 3;
+localparam int          BEAT_TLP_DWS      = 64;
+localparam int          BEAT_PASSES       = 3;
+localparam int          BEAT_EARLIEST     = -26;
+localparam int          BEAT_LATEST       = 22;
+localparam int          BEAT_DELTA_RANGE  = 40;
+
+// A TLP whose first beat comes this many cycles or more after the write's beat
+// at port 0 is handled on the written value, in an idle switch
+localparam int          BEAT_NEW_FROM     = 16;
+
+// First and last beats of the racing TLPs, counted by their distance in cycles
+// from the last beat of the configuration write
+int beat_first_hits[BEAT_KINDS][-BEAT_DELTA_RANGE:BEAT_DELTA_RANGE];
+int beat_last_hits[BEAT_KINDS][-BEAT_DELTA_RANGE:BEAT_DELTA_RANGE];
+
+// Register value of each kind of write, changed or original
+function automatic bit [31:0] beat_value(input beat_write_e kind, input bit changed);
+  case (kind)
+    BEAT_WINDOW: begin
+      return mem_range(port_window(BEAT_WINDOW_PORT),
+                       WINDOW_SIZE * (changed ? BEAT_WINDOW_SPAN : 1));
+    end
+    BEAT_TC_MAP: return changed ? BEAT_VC0_NO_TC6 : BEAT_VC0_FULL;
+    default:     return changed ? CMD_INTX_OFF : CMD_DEFAULT;
+  endcase
+endfunction
+
+function automatic int beat_bridge(input beat_write_e kind);
+  case (kind)
+    BEAT_WINDOW: return BEAT_WINDOW_PORT;
+    BEAT_TC_MAP: return BEAT_MAP_PORT;
+    default:     return BEAT_IRQ_PORT;
+  endcase
+endfunction
+
+function automatic int beat_offset(input beat_write_e kind);
+  case (kind)
+    BEAT_WINDOW: return CFG_MEM_RANGE;
+    BEAT_TC_MAP: return CFG_VC0_CTRL;
+    default:     return CFG_COMMAND;
+  endcase
+endfunction
+
+// Two TLPs race each write, on ports other than port 0
+function automatic int beat_source(input beat_write_e kind, input int lane);
+  case (kind)
+    BEAT_WINDOW: return (lane == 0) ? 1 : 7;
+    BEAT_TC_MAP: return (lane == 0) ? BEAT_MAP_PORT : 1;
+    default:     return (lane == 0) ? BEAT_IRQ_PORT : 1;
+  endcase
+endfunction
+
+function automatic gsw_tlp beat_tlp(input beat_write_e kind, input int lane, input int length);
+  int source;
+  source = beat_source(kind, lane);
+  case (kind)
+    BEAT_WINDOW: return make_write(source, (lane == 0) ? 6 : 4, length);
+    BEAT_TC_MAP: return make_write(source, (lane == 0) ? 0 : BEAT_MAP_PORT, length, BEAT_TC);
+    default:     return make_write(source, (lane == 0) ? 0 : BEAT_IRQ_PORT, length);
+  endcase
+endfunction
+
+// Last configuration write taken on port 0, as seen by the model
+function automatic longint beat_write_cycle();
+  for (int index = model_env.ingress_log[0].size() - 1; index >= 0; index--) begin
+    if (model_env.ingress_log[0][index].is_cfg() && model_env.ingress_log[0][index].has_data())
+    begin
+      return model_env.ingress_log[0][index].routed_cycle;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic void beat_count(input beat_write_e kind, input int source,
+                                   input longint write_cycle);
+  longint first;
+  longint last;
+  int     size;
+  size = model_env.ingress_log[source].size();
+  if (size == 0 || write_cycle < 0) return;
+  first = model_env.ingress_log[source][size-1].start_cycle - write_cycle;
+  last  = model_env.ingress_log[source][size-1].routed_cycle - write_cycle;
+  if (first >= -BEAT_DELTA_RANGE && first <= BEAT_DELTA_RANGE) begin
+    beat_first_hits[kind][int'(first)]++;
+  end
+  if (last >= -BEAT_DELTA_RANGE && last <= BEAT_DELTA_RANGE) begin
+    beat_last_hits[kind][int'(last)]++;
+  end
+  $display("NOTE  %s from port %0d: first beat %0d, last beat %0d cycles from the write",
+           kind.name(), source, first, last);
+endfunction
+
+// One race. A negative offset sends the TLPs that many cycles before the
+// write, a positive one after it.
+task automatic beat_race(input beat_write_e kind, input bit changed, input int offset,
+                         input int length);
+  /*verilator no_inline_task*/
+  gsw_tlp   request;
+  gsw_tlp   reply;
+  bit [7:0] tag;
+  tag     = host_tag++;
+  request = tlp_cfg(1'b1, 1'b1, INTERNAL_BUS, 5'(beat_bridge(kind) - 1), 3'd0,
+                    beat_offset(kind), HOST_RID, tag, cfg_wire(beat_value(kind, changed)));
+
+  // Write and TLPs
+  if (offset < 0) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      partners[beat_source(kind, lane)].send(beat_tlp(kind, lane, length));
+    end
+    wait_cycles(-offset);
+    partners[0].send(request);
+  end else begin
+    partners[0].send(request);
+    wait_cycles(offset);
+    for (int lane = 0; lane < 2; lane++) begin
+      partners[beat_source(kind, lane)].send(beat_tlp(kind, lane, length));
+    end
+  end
+
+  // Completion, then the beats seen
+  wait_cpl(0, HOST_RID, tag, 4000, reply);
+  if (reply == null) begin
+    tb_error($sformatf("no completion for %s", request.sprint()));
+    return;
+  end
+  settle(4000);
+  partners[0].rx_q.delete();
+  for (int lane = 0; lane < 2; lane++) begin
+    beat_count(kind, beat_source(kind, lane), beat_write_cycle());
+  end
+endtask
+
+function automatic int beat_hits_below(input beat_write_e kind);
+  int count;
+  count = 0;
+  for (int delta = -BEAT_DELTA_RANGE; delta < 0; delta++) count += beat_first_hits[kind][delta];
+  return count;
+endfunction
+
+function automatic int beat_hits_above(input beat_write_e kind);
+  int count;
+  count = 0;
+  for (int delta = 1; delta <= BEAT_DELTA_RANGE; delta++) count += beat_first_hits[kind][delta];
+  return count;
+endfunction
+
+// Each alignment must have been reached, or the sweep proved nothing
+task automatic beat_check_hits(input beat_write_e kind);
+  int first_needed[$] = '{0, BEAT_NEW_FROM - 1, BEAT_NEW_FROM};
+  int last_needed[$] = '{0, BEAT_NEW_FROM};
+  foreach (first_needed[index]) begin
+    if (beat_first_hits[kind][first_needed[index]] == 0) begin
+      tb_error($sformatf("%s: no TLP had its first beat %0d cycles after the write", kind.name(),
+                         first_needed[index]));
+    end
+  end
+  foreach (last_needed[index]) begin
+    if (beat_last_hits[kind][last_needed[index]] == 0) begin
+      tb_error($sformatf("%s: no TLP had its last beat %0d cycles after the write", kind.name(),
+                         last_needed[index]));
+    end
+  end
+  $display("NOTE  %s: first beats %0d before, %0d with and %0d after the write", kind.name(),
+           beat_hits_below(kind), beat_first_hits[kind][0], beat_hits_above(kind));
+endtask
+
+// Sweep
+task automatic test_config_write_beats();
+  beat_write_e kind;
+  bit          changed[BEAT_KINDS];
+
+  irq_bring_up();
+  foreach (beat_first_hits[row, delta]) begin
+    beat_first_hits[row][delta] = 0;
+    beat_last_hits[row][delta]  = 0;
+  end
+
+  // Bridge 3 holds its hot-plug level, on INTA while MSI is off
+  hotplug_enable(BEAT_IRQ_PORT, SLOT_EN_BUTTON | SLOT_EN_HOTPLUG);
+  press_button(BEAT_IRQ_PORT);
+  irq_settle();
+
+  // Every offset for each kind, the write flipping the register each time,
+  // with the TLP one DW shorter in each pass to move its last beat
+  for (int pass = 0; pass < BEAT_PASSES; pass++) begin
+    for (int offset = BEAT_EARLIEST; offset <= BEAT_LATEST; offset++) begin
+      for (int index = 0; index < BEAT_KINDS; index++) begin
+        kind           = beat_write_e'(index);
+        changed[index] = !changed[index];
+        beat_race(kind, changed[index], offset, BEAT_TLP_DWS - pass);
+      end
+    end
+  end
+
+  // Original values back
+  for (int index = 0; index < BEAT_KINDS; index++) begin
+    if (changed[index]) begin
+      kind = beat_write_e'(index);
+      host_cfg_write(beat_bridge(kind), beat_offset(kind), beat_value(kind, 1'b0));
+    end
+  end
+  for (int index = 0; index < BEAT_KINDS; index++) begin
+    beat_check_hits(beat_write_e'(index));
+  end
+  slot_clear(BEAT_IRQ_PORT);
+  irq_settle();
+  model_close(60000);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_config_test(input string name, output bit found);
@@ -840,6 +1071,7 @@ task automatic gsw_run_config_test(input string name, output bit found);
     "completer_hold":   `GSW_TEST(test_completer_hold())
     "acs_redirect_both":`GSW_TEST(test_acs_redirect_both())
     "axi_stall":        `GSW_TEST(test_axi_stall())
+    "config_write_beats": `GSW_TEST(test_config_write_beats())
     default:            found = 1'b0;
   endcase
 endtask
