@@ -838,7 +838,8 @@ localparam bit [31:0]   BEAT_VC0_FULL     = 32'h0000_00FF;
 localparam bit [31:0]   BEAT_VC0_NO_TC6   = 32'h0000_00BF;
 localparam int          BEAT_IRQ_PORT     = 3;
 localparam int          BEAT_TLP_DWS      = 64;
-localparam int          BEAT_PASSES       = 3;
+localparam int          BEAT_PASSES       = 4;
+localparam int          BEAT_PASS_STEP    = 4;
 localparam int          BEAT_EARLIEST     = -26;
 localparam int          BEAT_LATEST       = 22;
 localparam int          BEAT_DELTA_RANGE  = 40;
@@ -1020,13 +1021,13 @@ task automatic test_config_write_beats();
   irq_settle();
 
   // Every offset for each kind, the write flipping the register each time,
-  // with the TLP one DW shorter in each pass to move its last beat
+  // with the TLP half a beat shorter in each pass to move its last beat
   for (int pass = 0; pass < BEAT_PASSES; pass++) begin
     for (int offset = BEAT_EARLIEST; offset <= BEAT_LATEST; offset++) begin
       for (int index = 0; index < BEAT_KINDS; index++) begin
         kind           = beat_write_e'(index);
         changed[index] = !changed[index];
-        beat_race(kind, changed[index], offset, BEAT_TLP_DWS - pass);
+        beat_race(kind, changed[index], offset, BEAT_TLP_DWS - BEAT_PASS_STEP * pass);
       end
     end
   end
