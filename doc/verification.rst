@@ -63,10 +63,32 @@ At a port that is not in DL_Active the scoreboard follows :doc:`interface`
 and still held must be flushed. One routed after that point may be sent or
 flushed, exactly once, and the TLPs that are sent keep the ordering rules, so a
 posted request that a later TLP of its stream has passed must then be flushed.
-The model routes a TLP at its last beat on the link. A release is taken at the
-write handshake of its AXI write, which the link monitor sees, or at the last
-beat of its configuration write, and every TLP whose last beat came 48 or more
-cycles before it must be flushed (:doc:`interface` 3.11.3).
+A release is taken at the write handshake of its AXI write, which the link
+monitor sees, or at the last beat of its configuration write, and every TLP
+whose last beat came 48 or more cycles before it must be flushed
+(:doc:`interface` 3.11.3).
+
+The model predicts each TLP at its last beat on the link, on the route table of
+:doc:`interface` 3.6.3.1, which holds the register values of cycle *F* + 2 for
+a first beat in cycle *F*. The checks, the VC at both links, the routing, the
+access control checks and redirects and Type 1 to Type 0 conversion all use
+this table. A configuration write is written into the model's bridge registers
+at its beat on port 0, and a management write when the test reports it after
+the write response, so the hot-plug, MSI and INTx predictions follow every
+write. Before each write the model keeps a copy of the registers of all bridges
+with the cycle *W* in which the write takes effect. *W* is *L* + 18 for a
+configuration write whose beat is in cycle *L*, and *H* + 2 for an AXI write
+whose handshake is in cycle *H*. A TLP with *F* + 2 < *W* is handled on the
+copy. The copy holds the register values alone, because building a bridge
+afresh would also reset the interrupt state of its port.
+
+The model departs from the rule in three cases, which are listed in
+``dv/known_issues.txt``. A configuration write that meets other traffic can
+take effect later than *L* + 18, and the model still takes *L* + 18. A TLP whose
+last beat arrives between the handshake of a management write and its report to
+the model is handled on the old values. The interrupt logic acts on a write from
+cycle *W*, but the model from the write's beat, so a slot event or an INTx
+message in the cycles between is predicted on the new values.
 
 A test ends with the line ``RESULT: PASS name`` or ``RESULT: FAIL name``, and a
 target test also prints a ``FIGURE:`` line with its measured value.
@@ -132,10 +154,10 @@ acs_redirect_both          P2P Request and Completion Redirect together on one b
 axi_stall                  BREADY and RREADY held back by the manager, reads after writes, SLVERR
 config_write_beats         Configuration writes that grow the window of bridge 3 over ports 4 to 6,
                            take TC6 out of the VC0 map of bridge 2 and set Interrupt Disable of
-                           bridge 3 with its hot-plug level held, each raced by two 61 to 64-DW
+                           bridge 3 with its hot-plug level held, each raced by two 52 to 64-DW
                            writes on other ports sent 26 cycles before to 22 cycles after it. Each
                            write is undone by the next race of its kind. Every TLP must be
-                           delivered, dropped as malformed or answered as the model predicts on the
+                           delivered or dropped as malformed as the model predicts on the
                            table of its first beat, and the INTx messages must follow every write.
                            The sweep must reach first beats 0, 15 and 16 cycles and last beats 0
                            and 16 cycles after the write's beat
@@ -296,10 +318,9 @@ vc_leave_issue             VC1 of bridge 5 disabled and enabled again under traf
                            from ports 0 to 2. VC0 goes on, nothing leaves on VC1 meanwhile, held
                            entries leave once VC1 is initialized again, and exactly the two VC1
                            posted header credits of the partner are used
-vc_leave_issue_s3008       vc_leave_issue on seed 3008, where a TC7 write to port 5 arrives in the
-                           cycles of the configuration write that clears VC1 Enable and must be
-                           held on VC1 until it returns (known issue: the model routes it on the
-                           registers of its last beat)
+vc_leave_issue_s3008       vc_leave_issue on seed 3008, where a TC7 write to port 5 has its first
+                           beat six cycles before the configuration write that clears VC1 Enable
+                           and its last beat after it, so it is held on VC1 until VC1 returns
 egress_short_list          512-byte writes from port 1 that end early, nullified or with a bad
                            LCRC, each with a write behind it, cut through to port 4. No DW past the
                            written count carries data, and each write is delivered once

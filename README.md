@@ -241,7 +241,8 @@ with PORT_ID 0.
 This tree is not release 1.0. The 22 units have not been laid out in one
 `make pnr` call on its RTL, `.ci/run` took 62 minutes against the hour that
 the release asks for, and the known issues list a failing test
-(`vc_leave_issue_s3008`, a fault of the reference model) and a read wait
+(`config_write_beats`, where the ingress TC check of the switch uses a
+VC0 TC/VC Map one cycle late) and a read wait
 that the specification does not bound (`read-wait`). The other conditions
 hold on it: every traffic target, 450 MHz in synthesis on all three slices,
 every proof complete, no surviving planted fault beyond the two waivers, and
