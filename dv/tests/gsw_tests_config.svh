@@ -853,6 +853,10 @@ localparam int          BEAT_NEW_FROM     = 16;
 int beat_first_hits[BEAT_KINDS][-BEAT_DELTA_RANGE:BEAT_DELTA_RANGE];
 int beat_last_hits[BEAT_KINDS][-BEAT_DELTA_RANGE:BEAT_DELTA_RANGE];
 
+// TLPs whose first beat was handled on the old value and whose last beat came
+// after the new one took effect
+int beat_straddles[BEAT_KINDS];
+
 // Register value of each kind of write, changed or original
 function automatic bit [31:0] beat_value(input beat_write_e kind, input bit changed);
   case (kind)
@@ -926,6 +930,7 @@ function automatic void beat_count(input beat_write_e kind, input int source,
   if (last >= -BEAT_DELTA_RANGE && last <= BEAT_DELTA_RANGE) begin
     beat_last_hits[kind][int'(last)]++;
   end
+  if (first < BEAT_NEW_FROM && last >= BEAT_NEW_FROM) beat_straddles[kind]++;
   $display("NOTE  %s from port %0d: first beat %0d, last beat %0d cycles from the write",
            kind.name(), source, first, last);
 endfunction
@@ -987,7 +992,7 @@ endfunction
 // Each alignment must have been reached, or the sweep proved nothing
 task automatic beat_check_hits(input beat_write_e kind);
   int first_needed[$] = '{0, BEAT_NEW_FROM - 1, BEAT_NEW_FROM};
-  int last_needed[$] = '{0, BEAT_NEW_FROM};
+  int last_needed[$] = '{0};
   foreach (first_needed[index]) begin
     if (beat_first_hits[kind][first_needed[index]] == 0) begin
       tb_error($sformatf("%s: no TLP had its first beat %0d cycles after the write", kind.name(),
@@ -999,6 +1004,10 @@ task automatic beat_check_hits(input beat_write_e kind);
       tb_error($sformatf("%s: no TLP had its last beat %0d cycles after the write", kind.name(),
                          last_needed[index]));
     end
+  end
+  if (beat_straddles[kind] == 0) begin
+    tb_error($sformatf("%s: no TLP started before the write took effect and ended after it",
+                       kind.name()));
   end
   $display("NOTE  %s: first beats %0d before, %0d with and %0d after the write", kind.name(),
            beat_hits_below(kind), beat_first_hits[kind][0], beat_hits_above(kind));
@@ -1014,6 +1023,7 @@ task automatic test_config_write_beats();
     beat_first_hits[row][delta] = 0;
     beat_last_hits[row][delta]  = 0;
   end
+  foreach (beat_straddles[row]) beat_straddles[row] = 0;
 
   // Bridge 3 holds its hot-plug level, on INTA while MSI is off
   hotplug_enable(BEAT_IRQ_PORT, SLOT_EN_BUTTON | SLOT_EN_HOTPLUG);
