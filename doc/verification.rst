@@ -159,8 +159,9 @@ config_write_beats         Configuration writes that grow the window of bridge 3
                            write is undone by the next race of its kind. Every TLP must be
                            delivered or dropped as malformed as the model predicts on the
                            table of its first beat, and the INTx messages must follow every write.
-                           The sweep must reach first beats 0, 15 and 16 cycles and last beats 0
-                           and 16 cycles after the write's beat
+                           The sweep must reach first beats 0, 15 and 16 cycles and a last beat 0
+                           cycles after the write's beat, and a TLP whose first beat comes less
+                           than 16 and whose last beat 16 or more cycles after it
 ========================== ===========================================================================
 
 5.2.2 Credits and Flow Control
