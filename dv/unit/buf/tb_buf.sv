@@ -93,6 +93,7 @@ module tb_buf;
   bit    engines_run   = 1'b1;
   bit    releases_run  = 1'b1;
   bit    bank_reads    = 1'b0;
+  bit    rate_bodies   = 1'b0;
   bit    rw_track      = 1'b0;
 
   // --------------------------------------------------------------------------
@@ -592,11 +593,11 @@ module tb_buf;
 
     // Body: link chase and data reads of one TLP at a time
     if (e < NUM_PORTS) begin
-      if (body_cur[e] == NO_TLP && body_q[e].size() > 0 && !bank_reads) begin
+      if (body_cur[e] == NO_TLP && body_q[e].size() > 0 && (!bank_reads || rate_bodies)) begin
         body_cur[e] = body_q[e].pop_front();
       end
       id = body_cur[e];
-      if (id != NO_TLP && !bank_reads) begin
+      if (id != NO_TLP && (!bank_reads || rate_bodies)) begin
         if (tlps[id].fin_seen && aborted(id)) begin
           if (tlps[id].reads_pending == 0) begin
             tlps[id].body_done = 1'b1;
@@ -616,9 +617,10 @@ module tb_buf;
               tlps[id].reads_pending++;
             end
           end
-          if (cell_cur[e] == NO_TLP && $urandom_range(99) < eng_rate) begin
+          if (cell_cur[e] == NO_TLP && $urandom_range(99) < eng_rate && data_room(e)) begin
             k = tlps[id].next_cell;
-            if (k < tlps[id].cells && tlps[id].addr_known[k] && cells_ready(id, k + 1)) begin
+            if (k < tlps[id].cells && tlps[id].addr_known[k] && cells_ready(id, k + 1) &&
+                bank_open(e, tlps[id].addr[k][CELL_ADDR_W-1 -: BANK_W], claimed)) begin
               cell_cur[e]   = id;
               cell_index[e] = k;
               tlps[id].next_cell++;
@@ -656,8 +658,9 @@ module tb_buf;
 
       // Re-read a held cell in the bank given to this engine, so the eight
       // engines read eight distinct banks
-      if (bank_reads && cell_cur[e] == NO_TLP) begin
+      if (bank_reads && cell_cur[e] == NO_TLP && data_room(e)) begin
         int bank = bank_plan ? read_bank[e] : (e + bank_shift) % NUM_BANKS;
+        if (rate_bodies) bank = open_free_bank(e, claimed);
         if (bank >= 0) begin
           int pick = $urandom_range(bank_id[bank].size() - 1);
           cell_cur[e]   = bank_id[bank][pick];
@@ -1728,6 +1731,7 @@ module tb_buf;
       "banks_nine_full": test_banks_nine_full();
       "fill_and_drain":  test_fill_and_drain();
       "read_wait_bound": test_read_wait_bound();
+      "read_wait_rate":  test_read_wait_rate();
 
       default: begin
         fail($sformatf("unknown test %s", test_name));

@@ -9,6 +9,10 @@
   localparam int WAIT_FILL_MARGIN  = 2 * NUM_PORTS * MAX_TLP_CELLS;
   localparam int WAIT_POOL_TLPS    = SHARED_CELLS / NUM_PORTS / MAX_TLP_CELLS - POOL_FILL;
   localparam int WAIT_WINDOW       = 16;
+  localparam int RATE_CYCLES       = 1200;
+  localparam int RATE_DEN          = 1440;
+  localparam int RATE_X4_GEN4      = 788;
+  localparam int HELD_FOREVER      = 32'h7fff_ffff;
 
   // Writes of each paced cycle come from the next sources in turn
   typedef enum int {
@@ -16,7 +20,8 @@
     PACE_BURST,
     PACE_PAIR,
     PACE_GANG,
-    PACE_EVERY
+    PACE_EVERY,
+    PACE_RATE
   } pace_e;
 
   bit                   paced;
@@ -43,6 +48,15 @@
   int window_most;
   int spread_max;
   int spread_phase;
+
+  // Link-rate writes and the data FIFO of each engine
+  bit rate_watch;
+  int rate_step;
+  int fifo_depth;
+  int data_cells  [NUM_PORTS];
+  int link_empty  [NUM_PORTS];
+  int first_full;
+  int rows_leaked;
 
   // --------------------------------------------------------------------------
   // Observation points of the read wait
@@ -177,10 +191,17 @@
         if (t % gang_period() != 0) return 1'b0;
         slot = 0;
       end
+      PACE_RATE: return link_slot(t);
       default: slot = t;
     endcase
     first = (slot * pace_writers()) % NUM_PORTS;
     return (s - first + NUM_PORTS) % NUM_PORTS < pace_writers();
+  endfunction
+
+  // A link beat falls in cycle t when the rate accumulator wraps, so every
+  // source of a paced rate writes in the same cycles
+  function automatic bit link_slot(int t);
+    return (longint'(t + 1) * rate_step) / RATE_DEN > (longint'(t) * rate_step) / RATE_DEN;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -210,6 +231,7 @@
       $display("[%0d] read wait: priority %0b rows shown %04h lost %08b granted %08b bound %0b", cyc,
                write_priority, row_shown, read_lost, cell_rd_gnt, bound_applies);
     end
+    if (rate_watch) observe_rate();
     read_cycles++;
     spread_phase = (spread > spread_phase) ? spread : spread_phase;
     for (int e = 0; e < NUM_PORTS; e++) begin
@@ -449,15 +471,8 @@
     return text;
   endfunction
 
-  // ==========================================================================
-  // read_wait_bound
-  // ==========================================================================
-  task automatic test_read_wait_bound();
-    int    phase_items = 0;
-    string text;
-
-    free_count = 1;
-    void'($value$plusargs("FREE_BANKS=%d", free_count));
+  // Banks 0 and up keep free rows, every other bank is filled
+  task automatic wait_setup();
     free_set = '0;
     for (int i = 0; i < free_count; i++) begin
       free_banks.push_back(i);
@@ -471,6 +486,18 @@
     wait_limit    = NUM_PORTS;
     hold_fill(POOL_FILL);
     wait_fill();
+  endtask
+
+  // ==========================================================================
+  // read_wait_bound
+  // ==========================================================================
+  task automatic test_read_wait_bound();
+    int    phase_items = 0;
+    string text;
+
+    free_count = 1;
+    void'($value$plusargs("FREE_BANKS=%d", free_count));
+    wait_setup();
 
     // Items of at most four cells left in the reserves, paced, so no write
     // creates a tail
@@ -508,5 +535,181 @@
     report_writes("read_wait_bound");
     $display("FIGURE: read_wait_bound, free rows in %0d of %0d banks, %0d lost read cycles, longest run %0d, at most %0d in %0d cycles, largest spread of free rows %0d",
              free_count, NUM_BANKS, lost_total, run_most, window_most, WAIT_WINDOW, spread_max);
+    drain_and_reload();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Link-rate writes
+  // --------------------------------------------------------------------------
+  // An engine with a modelled data FIFO requests only while the FIFO has room
+  // for the request and every read in flight
+  function automatic bit data_room(int e);
+    if (!rate_watch || fifo_depth == 0) return 1'b1;
+    return data_cells[e] + read_pend[READ_DATA][e].size() < fifo_depth;
+  endfunction
+
+  // While TLPs are read through, no two engines ask for one bank: a bank is
+  // open unless a lower engine chose it or a higher one still holds a request
+  // for it
+  function automatic bit bank_open(int e, int bank, logic [NUM_BANKS-1:0] claimed);
+    if (!rate_bodies) return 1'b1;
+    if (claimed[bank]) return 1'b0;
+    for (int other = e + 1; other < NUM_PORTS; other++) begin
+      if (cell_cur[other] != NO_TLP &&
+          cell_bank(cell_cur[other], cell_index[other]) == bank) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Otherwise a held cell is re-read on the next open bank with free rows,
+  // leaving the banks of cells that the other engines can read next. Without
+  // that the re-reads of lower engines starve a TLP whose next cell lies in
+  // their banks.
+  function automatic int open_free_bank(int e, logic [NUM_BANKS-1:0] claimed);
+    logic [NUM_BANKS-1:0] wanted = '0;
+    for (int other = 0; other < NUM_PORTS; other++) begin
+      int id = body_cur[other];
+      if (other != e && id != NO_TLP && cell_cur[other] == NO_TLP) begin
+        int k = tlps[id].next_cell;
+        if (k < tlps[id].cells && tlps[id].addr_known[k] && cells_ready(id, k + 1)) begin
+          wanted[cell_bank(id, k)] = 1'b1;
+        end
+      end
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < free_count; i++) begin
+        int bank = free_banks[(e + i) % free_count];
+        if (bank_open(e, bank, claimed) && (pass == 1 || !wanted[bank])) return bank;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Data FIFOs drain at the link pace, overdue cells and the held state
+  function automatic void observe_rate();
+    int t = cyc - pace_start;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      data_cells[e] += cell_rsp[e].valid;
+      if (link_slot(t)) begin
+        if (data_cells[e] > 0) data_cells[e]--;
+        else link_empty[e]++;
+      end
+    end
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      if (first_full < 0 && late_peak[s] >= late_limit) begin
+        first_full = t;
+        $display("[%0d] src %0d: %0d cells overdue %0d cycles into the link-rate writes", cyc, s,
+                 late_peak[s], t);
+      end
+    end
+    if ((row_shown & ~free_set) != '0) rows_leaked++;
+  endfunction
+
+  task automatic wait_released(int first_id, int limit);
+    int start = cyc;
+    for (int id = first_id; id < n_gen; id++) begin
+      while (!tlps[id].released) begin
+        @(posedge clk_i);
+        if (cyc - start > limit) begin
+          fail($sformatf("TLP %0d not freed within %0d cycles", id, limit));
+          dump_stuck();
+          finish_test();
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // read_wait_rate
+  // ==========================================================================
+  task automatic test_read_wait_rate();
+    int    parked [NUM_PORTS][$];
+    int    first_id;
+    int    phase_tlps;
+    int    writes = 0;
+    int    lost = 0;
+    int    run_max = 0;
+    int    late_most = 0;
+    int    empty_most = 0;
+    string reads;
+
+    rate_step  = RATE_X4_GEN4;
+    fifo_depth = 0;
+    void'($value$plusargs("RATE=%d", rate_step));
+    void'($value$plusargs("READ_FIFO=%d", fifo_depth));
+    free_count = NUM_PORTS;
+    wait_setup();
+
+    // The held cells stay for the whole phase and only its own TLPs are read
+    // through and freed, which keeps banks 8 to 15 full while rows of banks 0
+    // to 7 come back
+    for (int id = 0; id < n_gen; id++) tlps[id].ready_cycle = HELD_FOREVER;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      parked[e] = body_q[e];
+      body_q[e].delete();
+    end
+
+    // Maximum writes at the link rate, read through or re-read on banks 0 to 7
+    first_id   = n_gen;
+    phase_tlps = RATE_CYCLES * rate_step / RATE_DEN / MAX_TLP_CELLS + 4;
+    script_every(MAX_PAYLOAD_DW, phase_tlps);
+    plan_mode      = PLAN_WAIT;
+    rate_bodies    = 1'b1;
+    releases_run   = 1'b1;
+    stress_on      = 1'b1;
+    first_full     = -1;
+    rows_leaked    = 0;
+    clear_write_stats();
+    clear_lost();
+    lost_total = 0;
+    for (int s = 0; s < NUM_PORTS; s++) writes -= src_cells[s];
+    pace_mode  = PACE_RATE;
+    pace_start = cyc + 1;
+    paced      = 1'b1;
+    wait_watch = 1'b1;
+    rate_watch = 1'b1;
+    wait_cycles(RATE_CYCLES);
+
+    // Figures of the phase
+    for (int s = 0; s < NUM_PORTS; s++) writes += src_cells[s];
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      lost      += lost_cycles[e];
+      run_max    = (lost_run_max[e] > run_max) ? lost_run_max[e] : run_max;
+      late_most  = (late_peak[e] > late_most) ? late_peak[e] : late_most;
+      empty_most = (link_empty[e] > empty_most) ? link_empty[e] : empty_most;
+    end
+    reads = (fifo_depth == 0) ? "reads every cycle" :
+            $sformatf("reads while a %0d-cell data FIFO has room", fifo_depth);
+    $display("[%0d] read_wait_rate: %0d write wait cycles, lost read cycles by engine (%s)", cyc,
+             stress_waits, lost_text());
+    $display("FIGURE: read_wait_rate, %0d/%0d cells a cycle, %s, %0d cycles, %0d cells written, %0d lost read cycles, longest run %0d, at most %0d in %0d cycles, at most %0d cells overdue on one source, first at the ingress FIFO limit at cycle %0d, at most %0d link beats with an empty data FIFO",
+             rate_step, RATE_DEN, reads, RATE_CYCLES, writes, lost, run_max, lost_window_max,
+             WAIT_WINDOW, late_most, first_full, empty_most);
+
+    // The state must have been held: writes refused, full banks never open
+    if (stress_waits == 0) fail("no write waited, the read wait was not reached");
+    if (rows_leaked != 0) begin
+      fail($sformatf("a bank outside 0 to 7 showed a free row in %0d cycles", rows_leaked));
+    end
+
+    // Open TLPs end at the same pace and every TLP of the phase is freed
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      src_target[s] = src_sent[s];
+      script_vc[s].delete();
+      script_cls[s].delete();
+      script_pay[s].delete();
+    end
+    wait_sent(20000);
+    wait_released(first_id, 20000);
+    rate_watch  = 1'b0;
+    wait_watch  = 1'b0;
+    rate_bodies = 1'b0;
+    paced       = 1'b0;
+    stress_on   = 1'b0;
+    report_writes("read_wait_rate");
+
+    // Held TLPs go back to their engines and the buffer drains
+    for (int id = 0; id < first_id; id++) tlps[id].ready_cycle = cyc;
+    for (int e = 0; e < NUM_PORTS; e++) body_q[e] = {parked[e], body_q[e]};
     drain_and_reload();
   endtask
