@@ -163,12 +163,15 @@ for every write while no bank is full. A write that finds none is refused. It
 waits in the four-cell FIFO of its port, and each cycle that it waits is
 counted in WRITE_WAIT of the port.
 
-The cycle after a refusal is a write-priority cycle. In it the matching
-ignores the claims and offers every bank that shows a free row to the writes,
-and a read is granted only on a bank that shows none, which no write can take.
-A full buffer is therefore still read. The priority is a register of the
-scheduler, set by the refusal, so the read grants never wait for the matching.
-What this costs the reads is given in 1.3.2.
+A cycle is a write-priority cycle when, in the cycle before, a write was
+refused or the cell FIFO of any ingress held three or more cells. In it the
+matching ignores the claims and offers every bank that shows a free row to the
+writes, and a read is granted only on a bank that shows none, which no write
+can take. A full buffer is therefore still read. The priority is a register of
+the scheduler, set by the refusal or by the fill flag of an ingress. Each
+ingress registers its fill flag from its own FIFO count, and the flags reach
+only the priority register, so neither the read grants nor the matching wait
+for them. What the priority costs the reads is given in 1.3.2.
 
 A write that has waited is refused again only when every bank it may use is
 taken by a write of an earlier phase or by an earlier waiting write, or when
@@ -176,8 +179,11 @@ an earlier waiting write is due to write a link entry to the same link RAM,
 in which case it is granted no later than that write. A bank that a write may
 use shows a free row and, for a tail-creating write, follows the tail rule
 given below. A write therefore waits at most one cycle while a bank it may use
-is left untaken, which the four-cell FIFO covers. This bound is asserted in
-the scheduler (``wait_bound``).
+is left untaken. This bound is asserted in the scheduler (``wait_bound``). It
+does not bound the rate at which a FIFO fills, which the fill flag does in the
+read wait of 1.3.2. That a fill flag set in one cycle gives write priority in
+the next is asserted in the scheduler (``fill_high_gives_priority``), and that
+the flag matches the FIFO count in the ingress (``fill_high_matches_count``).
 
 The bank order advances by one odd-even transposition step a cycle and is also
 held as a matrix of bank pairs. The matching ranks each bank by counting the
@@ -312,7 +318,7 @@ write waits only under the rules of section 1.3, and not because returns lag.
 ---------------
 
 A read loses its bank only to the write priority of 1.3. In cycle *n* every
-read request for bank *b* is refused when a write was refused in cycle *n* − 1
+read request for bank *b* is refused when cycle *n* is a write-priority cycle
 and bank *b* shows a free row in cycle *n*. This holds whether or not a write
 takes bank *b*, and the round-robin pointer of the bank does not move.
 Otherwise each requested bank grants one of its requests. A cycle in which the
@@ -328,31 +334,66 @@ below holds in that cycle.
   banks show a free row and may take a new tail under the tail rule of 1.3.
 * Two writes are due to write link entries into the link RAM of one bank.
 
-While none of these cases holds in any write-priority cycle, a read never
-loses its bank in two cycles in a row, and an engine has at most ⌈*N*/2⌉ lost
-read cycles in any *N* consecutive cycles. The first two cases cannot hold in
-a cycle in which at least eight banks show a free row, because at most eight
-writes ask and a port whose tail sits in one of those banks reuses it. The
-third needs two ports whose tails share a bank to be due to write link entries
-in the same cycle, at the end of a group after the first or at the last cell
-of a TLP of more than four cells. Tails share a bank only after a tail-
-creating write has taken a bank with one tail, in the cycle after a refused
-tail-creating write (1.3).
+The first two cases cannot hold in a cycle in which at least eight banks show
+a free row, because at most eight writes ask and a port whose tail sits in one
+of those banks reuses it. The third needs two ports whose tails share a bank
+to be due to write link entries in the same cycle, at the end of a group after
+the first or at the last cell of a TLP of more than four cells. Tails share a
+bank only after a tail-creating write has taken a bank with one tail, in the
+cycle after a refused tail-creating write (1.3).
 
-This bound is reached when banks 8 to 15 are full and the eight engines read
+While none of these cases holds in any write-priority cycle, no write is
+refused in a write-priority cycle, so two write-priority cycles in a row arise
+only from a fill flag. The read-wait bound is then as follows.
+
+* A read loses its bank in cycles *n* − 1 and *n* only when the cell FIFO of
+  an ingress held three or more cells in cycle *n* − 1.
+* In any *N* consecutive cycles an engine has at most ⌊(*N* + 1 + *H*)/2⌋ lost
+  read cycles, where *H* is the number of those cycles that follow a
+  write-priority cycle in which the cell FIFO of an ingress held three or
+  more cells.
+* With no FIFO at three or more cells, *H* is zero, a read never loses its bank
+  in two cycles in a row and an engine has at most ⌈*N*/2⌉ lost read cycles in
+  any *N* consecutive cycles.
+
+The bound is reached when banks 8 to 15 are full and the eight engines read
 banks 0 to 7, which hold the free rows (design review U3). Every fresh write
 is then refused in the cycles without priority, the writes that waited take
 banks 0 to 7 in the next cycle, and the reads of those banks lose every other
-cycle for as long as fresh writes arrive. Only the third case can make them
-lose two cycles in a row there.
+cycle for as long as fresh writes arrive. A port is then written one cell
+every other cycle (0.5 cells a cycle), while an x4 Gen4 link delivers up to
+one cell a beat, which is 0.547 cells a cycle (a payload 4 bytes past a
+multiple of 32 behind a 3-DW header, with a DLLP in the free slot of its last
+beat), or 0.515 with 512-byte payloads. The FIFO of such a port gains a cell
+about every 21 cycles (66 with 512-byte payloads) until it holds three cells.
+Its fill flag then makes every following cycle a write-priority cycle for as
+long as the FIFO holds three or more cells. The port is written in each of
+them, one cell a cycle against at most 0.547 from its link, so its FIFO falls
+by 0.453 cells a cycle on average until it holds two, and the alternation
+resumes.
+
+A cell FIFO therefore never overflows from its link in this state. A FIFO that
+holds three cells in cycle *n* is granted in every cycle from *n* + 1 while it
+holds three or more, and it holds four only after a grant in the cycle before,
+so a cell never arrives at a full FIFO without a pop, even at one cell a cycle.
+A cycle model of the priority rule (not a test of the RTL), with every
+ingress receiving at most ⌈0.547 *k*⌉ cells in any *k* consecutive cycles and
+engines requesting in every cycle, gave at most three cells in a FIFO and at
+most four lost read cycles in a row, the one after a refusal and three from
+fill flags. Neither figure is proved. The underrun path of the egress absorbs
+these extra lost cycles, as below.
 
 Outside this bound a read loses its bank in consecutive cycles for as long as
 a write is refused in every cycle, and the specification gives no bound on
 the length of such a run. It ends in the cycle after the first cycle with no
-refused write, or once the bank shows no free row. With the free rows in a
-single bank and two or more ports writing, the first case holds in every
-write-priority cycle, so the reads of that bank lose every cycle until the
-writes stop waiting or the bank shows no free row.
+refused write and no fill flag, or once the bank shows no free row. With the
+free rows in a single bank and two or more ports writing, the first case holds
+in every write-priority cycle, so the reads of that bank lose every cycle until
+the writes stop waiting or the bank shows no free row. The fill flag does not
+help there, because fewer banks than writing ports can be written in a cycle,
+and the FIFOs can still overflow (design review U2). A fill flag can also
+give priority outside the read wait, when a FIFO holds three cells after
+ordinary waits, and its reads then lose a cycle under the same rule.
 
 An engine whose request is refused presents it again in the next cycle, so a
 lost read cycle delays the cells of its TLP by a cycle and loses nothing. The
@@ -367,26 +408,16 @@ cells stay held until a send without nullification. No TLP is therefore lost,
 duplicated or taken out of the order of its queue. Every engine whose bank
 shows a free row loses the same write-priority cycle, so several egress ports
 can underrun together. A refused write waits in its FIFO within the wait bound
-of 1.3 (see design review U2 for free rows in fewer banks than writing ports).
-
-The wait bound does not bound the rate at which the FIFO fills. In the state
-above a port is written one cell every other cycle (0.5 cells a cycle), while
-an x4 Gen4 link delivers up to one cell a beat, which is 0.547 cells a cycle
-(a payload 4 bytes past a multiple of 32 behind a 3-DW header, with a DLLP in
-the free slot of its last beat), or 0.515 with 512-byte payloads. The FIFO of
-a port streaming into this state therefore gains a cell every 21 cycles (66
-with 512-byte payloads), and it has no backpressure, so it overflows and loses
-a cell. An engine granted only every other cycle falls behind its own link and
-presents a request in every cycle, and its eight-cell data FIFO takes about
-170 cycles (530) to run empty, so neither its pacing nor an underrun ends the
-state first. Whether the egress reads can keep every bank with a free row
-claimed for that long from the ports is not shown, and the case is listed as a
-known issue.
+of 1.3.
 
 What is seen at the egress port and in the counters is given in
 :doc:`interface` 3.6.6, and the signals that a testbench may observe to count
 lost read cycles and the spread of free rows between banks are given in
-:doc:`verification` 5.1.
+:doc:`verification` 5.1. The fill flags are the net ``fill_high`` of
+``gsw_buf``, one bit a source, set in a cycle in which the cell FIFO of that
+source holds three or more cells. Cycle *n* is a write-priority cycle exactly
+when a bit of ``write_wait_o`` is set in cycle *n* or a bit of ``fill_high``
+was set in cycle *n* − 1.
 
 1.4 Buffer Accounting
 =====================

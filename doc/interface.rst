@@ -571,11 +571,11 @@ WRITE_WAIT   Counts, at the ingress port of each waiting write, every cycle in
 ============ ==================================================================
 
 No counter counts refused reads or nullified sends. A read is refused for the
-writes only in a cycle in which WRITE_WAIT of at least one port counts, so
-over any interval the cycles in which the reads of one egress port are refused
-for the writes never exceed the sum of the increases of WRITE_WAIT over the
-eight ports, taken with the lag of :doc:`registers` 4.2.1. While no WRITE_WAIT
-counter changes, no read is refused for the writes.
+writes in a cycle in which WRITE_WAIT of at least one port counts, and also in
+the cycle after the cell FIFO of an ingress held three or more cells, which no
+counter shows. The increases of WRITE_WAIT therefore do not bound the cycles
+in which reads are refused, and reads can be refused while no WRITE_WAIT
+counter changes.
 
 3.7 Per-Port Events
 ===================
