@@ -59,6 +59,7 @@ module gsw_buf
   logic        [NUM_PORTS-1:0]             wr_tail;
   logic        [NUM_PORTS-1:0]             wr_link;
   logic        [NUM_PORTS-1:0]             wr_wait;
+  logic        [NUM_PORTS-1:0]             fill_high;
   beat_data_t  [NUM_PORTS-1:0]             wr_data;
   logic        [NUM_PORTS-1:0]             tail_valid;
   logic        [NUM_PORTS-1:0][BANK_W-1:0] tail_bank;
@@ -85,6 +86,7 @@ module gsw_buf
       .wr_tail_o     (wr_tail[port]),
       .wr_link_o     (wr_link[port]),
       .wr_wait_o     (wr_wait[port]),
+      .fill_high_o   (fill_high[port]),
       .wr_data_o     (wr_data[port]),
       .tail_valid_o  (tail_valid[port]),
       .tail_bank_o   (tail_bank[port]),
@@ -123,6 +125,7 @@ module gsw_buf
     .wr_tail_i    (wr_tail),
     .wr_link_i    (wr_link),
     .wr_wait_i    (wr_wait),
+    .fill_high_i  (fill_high),
     .tail_valid_i (tail_valid),
     .tail_bank_i  (tail_bank),
     .wr_gnt_o     (wr_gnt),

@@ -27,6 +27,7 @@ module gsw_buf_ing
   output logic        wr_tail_o,
   output logic        wr_link_o,
   output logic        wr_wait_o,
+  output logic        fill_high_o,
   output beat_data_t  wr_data_o,
   output logic        tail_valid_o,
   output logic [BANK_W-1:0] tail_bank_o,
@@ -50,6 +51,7 @@ module gsw_buf_ing
   // is written at once, and the source can send one every cycle. The record
   // FIFOs hold that lag plus a few cycles of write waits.
   localparam int unsigned CELL_FIFO_DEPTH = 4;
+  localparam int unsigned CELL_FILL_HIGH  = CELL_FIFO_DEPTH - 1;
   localparam int unsigned DESC_FIFO_DEPTH = 8;
   localparam int unsigned END_FIFO_DEPTH  = 8;
   localparam int unsigned END_CNT_W       = 4;
@@ -196,6 +198,7 @@ module gsw_buf_ing
   logic                       next_valid_q;
   logic                       next_tail_q;
   logic                       next_link_q;
+  logic                       fill_high_q;
 
   logic                       in_tail;
   logic                       in_link;
@@ -240,6 +243,7 @@ module gsw_buf_ing
       next_valid_q <= 1'b0;
       next_tail_q  <= 1'b0;
       next_link_q  <= 1'b0;
+      fill_high_q  <= 1'b0;
     end else begin
       if (arrival.valid) begin
         tail_flag_q[cell_wr_q] <= in_tail;
@@ -257,8 +261,12 @@ module gsw_buf_ing
       next_valid_q <= count_next > CELL_FILL_W'(1);
       next_tail_q  <= flag_at(tail_flag_q, in_tail, rd_next + 1'b1, arrival.valid, cell_wr_q);
       next_link_q  <= flag_at(link_flag_q, in_link, rd_next + 1'b1, arrival.valid, cell_wr_q);
+      fill_high_q  <= count_next >= CELL_FILL_W'(CELL_FILL_HIGH);
     end
   end
+
+  // Write priority next cycle while the FIFO is one cell short of full
+  assign fill_high_o = fill_high_q;
 
   logic [1:0] slot;
   logic       group_end;
@@ -606,6 +614,8 @@ module gsw_buf_ing
   `GSW_ASSERT(unended_bound, unended_q != '1)
   `GSW_ASSERT(cell_fifo_room, !(arrival.valid && cell_full && !cell_pop))
   `GSW_ASSERT(grant_has_cell, !cell_pop || (cell_count_q != '0))
+  `GSW_ASSERT(fill_high_matches_count,
+              fill_high_q == (cell_count_q >= CELL_FILL_W'(CELL_FILL_HIGH)))
   `GSW_ASSERT(head_flags_match, !head_valid_q
                                 || ((head_tail_q == (group_end && !head.last))
                                     && (head_last_q == head.last)

@@ -17,6 +17,7 @@ module gsw_buf_sched
   input  logic       [NUM_PORTS-1:0]             wr_tail_i,
   input  logic       [NUM_PORTS-1:0]             wr_link_i,
   input  logic       [NUM_PORTS-1:0]             wr_wait_i,
+  input  logic       [NUM_PORTS-1:0]             fill_high_i,
   input  logic       [NUM_PORTS-1:0]             tail_valid_i,
   input  logic       [NUM_PORTS-1:0][BANK_W-1:0] tail_bank_i,
   output logic       [NUM_PORTS-1:0]             wr_gnt_o,
@@ -148,10 +149,17 @@ module gsw_buf_sched
   // The wait is taken from a register here rather than from wr_wait_i, which
   // the ingress forms from last cycle's grant and would put the grant
   // register, its fan-out and an OR of eight ahead of every bank state.
+  //
+  // The register is also set while any ingress FIFO holds three cells. When
+  // every bank with a free row is claimed, refusals alone give a port one
+  // write every other cycle, less than its link delivers. Each fill_high_i
+  // comes from a register of the ingress, so the OR stays off the matching.
   logic                 writes_first_q;
+  logic                 fill_high;
   logic [NUM_BANKS-1:0] read_ok;
 
   assign writes_first = writes_first_q;
+  assign fill_high    = |fill_high_i;
   assign read_ok      = writes_first ? ~row_valid_i : '1;
 
   // ==========================================================================
@@ -475,7 +483,7 @@ module gsw_buf_sched
       bank_re_o      <= '0;
       bank_rd_row_o  <= '0;
     end else begin
-      writes_first_q <= any_refused;
+      writes_first_q <= any_refused || fill_high;
       share_q        <= tail_refused;
       wr_gnt_o       <= gnt;
       wr_bank_q      <= gnt_bank;
@@ -575,7 +583,8 @@ module gsw_buf_sched
     `GSW_ASSERT(turn_irreflexive, !turn_q[port][port])
   end
 
-  `GSW_ASSERT(wait_matches_ingress, writes_first_q == |wr_wait_i)
+  `GSW_ASSERT(wait_matches_ingress, writes_first_q == (|wr_wait_i || $past(fill_high)))
+  `GSW_ASSERT(fill_high_gives_priority, $past(fill_high) |-> writes_first_q)
   `GSW_ASSERT(grant_matches_picks, gnt == picked)
   `GSW_ASSERT(refusal_matches_grants, any_refused == |(wr_valid_i & ~gnt))
   `GSW_ASSERT(tail_refusal_matches_grants, tail_refused == |(wr_valid_i & wr_tail_i & ~gnt))
@@ -585,5 +594,6 @@ module gsw_buf_sched
   `GSW_COVER(tail_shared, |tail_two)
   `GSW_COVER(link_write_held, |link_held)
   `GSW_COVER(eight_writes, &gnt)
+  `GSW_COVER(priority_from_fill, writes_first_q && !(|wr_wait_i))
 
 endmodule
