@@ -333,6 +333,17 @@ the README and the known issues.
 |      | cleared with the load and never offered      |           | handed out twice.                            | and fill_and_drain (buffer unit)   |
 |      | again.                                       |           |                                              |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
+| U5   | In the read wait of U3 (banks 8 to 15 full,  | high      | Each ingress registers a fill flag while its | read_wait_rate (buffer unit); the  |
+|      | the eight engines reading banks 0 to 7) a    |           | cell FIFO holds three or more cells, and the | assertions                         |
+|      | port was written one cell every other cycle, |           | flags are ORed into the write-priority       | fill_high_gives_priority and       |
+|      | against up to 0.547 that an x4 Gen4 link     |           | register, so the next cycle is a             | cell_fifo_room; make synth         |
+|      | delivers. On a copy of the buffer unit       |           | write-priority cycle. A port at the flag is  |                                    |
+|      | testbench the four-cell FIFO overflowed      |           | written every cycle and its FIFO falls by    |                                    |
+|      | (cell_fifo_room) 64 cycles into the state at |           | 0.453 cells a cycle on average. Reads then   |                                    |
+|      | 0.547 cells a cycle and 206 at 0.515, and a  |           | lose more cycles, and the bound of U3 now    |                                    |
+|      | cell was lost.                               |           | counts the cycles after a fill flag          |                                    |
+|      |                                              |           | (architecture 1.3.2). U2 is not changed.     |                                    |
++------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | E1   | The rule that a VC1 TLP may start only       | medium    | Only beats with a DW of a TLP that is not a  | vc_leave_issue; vc_leave_walk (the |
 |      | within the first 16 TLP beats after VC1      |           | replay count, and the transmit path holds at | link checker counts the same       |
 |      | leaves the ready state counted the beats     |           | most 15 of them. The timing of the leave     | beats)                             |
