@@ -56,6 +56,10 @@
   int data_cells  [NUM_PORTS];
   int link_empty  [NUM_PORTS];
   int first_full;
+  int fill_cycles;
+  int fill_run     [NUM_PORTS];
+  int fill_run_max;
+  int slots;
   int rows_leaked;
 
   // --------------------------------------------------------------------------
@@ -65,11 +69,15 @@
   logic [NUM_BANKS-1:0][ROW_W:0]         free_rows;
   logic [NUM_PORTS-1:0]                  tail_shown;
   logic [NUM_PORTS-1:0][BANK_W-1:0]      tail_at;
+  logic [NUM_PORTS-1:0]                  fill_flag;
+  logic                                  fill_before;
+  logic                                  after_fill;
   logic                                  write_priority;
   logic [NUM_PORTS-1:0]                  read_lost;
   logic [NUM_PORTS-1:0]                  grant_clash;
   logic                                  bound_applies;
   logic [WAIT_WINDOW-1:0]                outside_history;
+  logic [WAIT_WINDOW-1:0]                fill_history;
   logic [NUM_PORTS-1:0][WAIT_WINDOW-1:0] lost_history;
 
   always_comb begin
@@ -80,12 +88,24 @@
     for (int p = 0; p < NUM_PORTS; p++) begin
       tail_shown[p] = u_dut.tail_valid[p];
       tail_at[p]    = u_dut.tail_bank[p];
+      fill_flag[p]  = u_dut.fill_high[p];
+    end
+  end
+
+  // A write wait or a fill flag in the cycle before gives write priority
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_before <= 1'b0;
+      after_fill  <= 1'b0;
+    end else begin
+      fill_before <= |fill_flag;
+      after_fill  <= write_priority && |fill_flag;
     end
   end
 
   // A request is lost when no request for its bank is granted
   always_comb begin
-    write_priority = |write_wait;
+    write_priority = |write_wait || fill_before;
     for (int e = 0; e < NUM_PORTS; e++) begin
       read_lost[e]   = cell_rd[e].valid;
       grant_clash[e] = 1'b0;
@@ -113,9 +133,11 @@
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outside_history <= '0;
+      fill_history    <= '0;
       lost_history    <= '0;
     end else begin
       outside_history <= {outside_history[WAIT_WINDOW-2:0], write_priority && !bound_applies};
+      fill_history    <= {fill_history[WAIT_WINDOW-2:0], after_fill};
       for (int e = 0; e < NUM_PORTS; e++) begin
         lost_history[e] <= {lost_history[e][WAIT_WINDOW-2:0], read_lost[e]};
       end
@@ -141,13 +163,18 @@
       else fail($sformatf("engine %0d: grant without a request or on a bank granted twice", e));
 
     not_lost_twice: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_lost[e] && bound_applies |=> !read_lost[e])
-      else fail($sformatf("engine %0d: read lost two cycles in a row with the bound in force", e));
+      read_lost[e] && bound_applies && !(|fill_flag) |=> !read_lost[e])
+      else fail($sformatf("engine %0d: read lost two cycles in a row with the bound in force and no fill flag",
+                          e));
 
+    // Each cycle after a write-priority cycle with a fill flag adds half a
+    // lost read cycle to the window
     lost_half_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      outside_history == '0 |-> $countones(lost_history[e]) <= (WAIT_WINDOW + 1) / 2)
-      else fail($sformatf("engine %0d: %0d lost read cycles in %0d with the bound in force", e,
-                          $countones($sampled(lost_history[e])), WAIT_WINDOW));
+      outside_history == '0 |->
+        $countones(lost_history[e]) <= (WAIT_WINDOW + 1 + $countones(fill_history)) / 2)
+      else fail($sformatf("engine %0d: %0d lost read cycles in %0d, %0d of them after a fill flag, with the bound in force",
+                          e, $countones($sampled(lost_history[e])), WAIT_WINDOW,
+                          $countones($sampled(fill_history))));
   end
 
   // --------------------------------------------------------------------------
@@ -228,8 +255,8 @@
     string text;
     int    spread = free_spread(text);
     if (trace) begin
-      $display("[%0d] read wait: priority %0b rows shown %04h lost %08b granted %08b bound %0b", cyc,
-               write_priority, row_shown, read_lost, cell_rd_gnt, bound_applies);
+      $display("[%0d] read wait: priority %0b fill %08b rows shown %04h lost %08b granted %08b bound %0b",
+               cyc, write_priority, fill_flag, row_shown, read_lost, cell_rd_gnt, bound_applies);
     end
     if (rate_watch) observe_rate();
     read_cycles++;
@@ -588,6 +615,7 @@
   // Data FIFOs drain at the link pace, overdue cells and the held state
   function automatic void observe_rate();
     int t = cyc - pace_start;
+    if (link_slot(t)) slots += NUM_PORTS;
     for (int e = 0; e < NUM_PORTS; e++) begin
       data_cells[e] += cell_rsp[e].valid;
       if (link_slot(t)) begin
@@ -603,6 +631,13 @@
       end
     end
     if ((row_shown & ~free_set) != '0) rows_leaked++;
+
+    // Fill flags of the cycle just ended
+    fill_cycles += |fill_flag;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      fill_run[s]  = fill_flag[s] ? fill_run[s] + 1 : 0;
+      fill_run_max = (fill_run[s] > fill_run_max) ? fill_run[s] : fill_run_max;
+    end
   endfunction
 
   task automatic wait_released(int first_id, int limit);
@@ -659,6 +694,9 @@
     stress_on      = 1'b1;
     first_full     = -1;
     rows_leaked    = 0;
+    fill_cycles    = 0;
+    fill_run_max   = 0;
+    slots          = 0;
     clear_write_stats();
     clear_lost();
     lost_total = 0;
@@ -682,9 +720,9 @@
             $sformatf("reads while a %0d-cell data FIFO has room", fifo_depth);
     $display("[%0d] read_wait_rate: %0d write wait cycles, lost read cycles by engine (%s)", cyc,
              stress_waits, lost_text());
-    $display("FIGURE: read_wait_rate, %0d/%0d cells a cycle, %s, %0d cycles, %0d cells written, %0d lost read cycles, longest run %0d, at most %0d in %0d cycles, at most %0d cells overdue on one source, first at the ingress FIFO limit at cycle %0d, at most %0d link beats with an empty data FIFO",
-             rate_step, RATE_DEN, reads, RATE_CYCLES, writes, lost, run_max, lost_window_max,
-             WAIT_WINDOW, late_most, first_full, empty_most);
+    $display("FIGURE: read_wait_rate, %0d/%0d cells a cycle, %s, %0d cycles, %0d cells written in %0d link slots, %0d lost read cycles, longest run %0d, at most %0d in %0d cycles, at most %0d cells overdue on one source, first at the ingress FIFO limit at cycle %0d, %0d cycles with a fill flag, longest %0d on one source, at most %0d link beats with an empty data FIFO",
+             rate_step, RATE_DEN, reads, RATE_CYCLES, writes, slots, lost, run_max, lost_window_max,
+             WAIT_WINDOW, late_most, first_full, fill_cycles, fill_run_max, empty_most);
 
     // The state must have been held: writes refused, full banks never open
     if (stress_waits == 0) fail("no write waited, the read wait was not reached");
