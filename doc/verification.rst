@@ -89,6 +89,9 @@ Buffer unit testbench             Top-level testbench                         Me
                                                                               cycle
 ``tb_buf.u_dut.tail_valid[p]``    ``tb_top.u_dut.u_core.u_buf.tail_valid[p]`` Source *p* holds a tail, as the matching sees it
 ``tb_buf.u_dut.tail_bank[p]``     ``tb_top.u_dut.u_core.u_buf.tail_bank[p]``  Bank of that tail
+``tb_buf.u_dut.fill_high[p]``     ``tb_top.u_dut.u_core.u_buf.fill_high[p]``  The cell FIFO of source *p* holds three or more
+                                                                              cells, which makes the next cycle a
+                                                                              write-priority cycle
 ================================= =========================================== ====================================================
 
 At these signals a lost read cycle of engine *e* shows as a cycle in which
@@ -96,8 +99,8 @@ its request is valid and no engine whose request names the same bank is
 granted. The spread of free
 rows in a cycle is the largest ``free_rows`` of the 16 banks less the
 smallest. Lost read cycles and the spread can be counted from the first three
-rows and ``free_rows`` alone. ``row_valid`` and the tails show which case of
-:doc:`architecture` 1.3.2 applies.
+rows and ``free_rows`` alone. ``row_valid``, the tails and ``fill_high`` show
+which case of :doc:`architecture` 1.3.2 applies.
 
 A test ends with the line ``RESULT: PASS name`` or ``RESULT: FAIL name``, and a
 target test also prints a ``FIGURE:`` line with its measured value.
@@ -517,9 +520,18 @@ sources write, and its assertions check when a read loses its bank and the
 bound of :doc:`architecture` 1.3.2. With eight such banks each read lost 79 of
 160 cycles and never two in a row. With one such bank and eight writes refused
 together a read lost 8 cycles in a row, a case outside the bound (seed 1 in
-the simulator and in Verilator, ``make test``). The one-read one-write RAM
-wrapper is checked against a behavioural array in ``dv/unit/ram``, and the
-bus-functional models are checked back to back by ``dv/bfm/tb_bfm_loop.sv``.
+the simulator and in Verilator, ``make test``). ``read_wait_rate`` holds the
+state with eight such banks for 1,200 cycles while every source writes 16-cell
+TLPs at the cell rate of an x4 Gen4 link (788 of 1,440 cycles, or 741 for
+512-byte payloads), and the engines read them through and free them. Before
+the fill flag of :doc:`architecture` 1.3 it failed, with ``cell_fifo_room``
+firing on all eight ingresses 64 cycles into the state at the higher rate and
+206 at the lower. With the fill flag its four runs pass in the simulator and
+in Verilator. A read then lost at most 4 cycles in a row and at most 10 of any
+16, and no write was more than one cell overdue (seed 1, ``make test``). The
+one-read one-write RAM wrapper is checked against a behavioural array in
+``dv/unit/ram``, and the bus-functional models are checked back to back by
+``dv/bfm/tb_bfm_loop.sv``.
 
 5.4 Root-Complex Test
 =====================
