@@ -319,12 +319,14 @@ the README and the known issues.
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
 | U3   | Writes that waited take claimed banks in the | medium    | None, a limit stated in architecture 1.3.2   | read_wait_bound (buffer unit);     |
 |      | next cycle, so a read engine whose bank      |           | and interface 3.6.6. A read loses its bank   | bank_near_full                     |
-|      | ranks first can be refused in every other    |           | only in the cycle after a refused write and  |                                    |
-|      | cycle for as long as fresh writes find only  |           | only while its bank shows a free row. With   |                                    |
-|      | full unclaimed banks (banks 8 to 15 full,    |           | eight or more banks showing a free row it    |                                    |
-|      | bank 0 with 300 rows). Its TLPs underrun and |           | loses two cycles in a row only when two      |                                    |
-|      | are sent again.                              |           | ports whose tails share a bank are due link  |                                    |
-|      |                                              |           | writes together. A TLP that runs dry is      |                                    |
+|      | ranks first can be refused in every other    |           | only in a write-priority cycle (the cycle    |                                    |
+|      | cycle for as long as fresh writes find only  |           | after a refused write or after a cell FIFO   |                                    |
+|      | full unclaimed banks (banks 8 to 15 full,    |           | held three cells, U5) and only while its     |                                    |
+|      | bank 0 with 300 rows). Its TLPs underrun and |           | bank shows a free row. With eight or more    |                                    |
+|      | are sent again.                              |           | banks showing a free row and no fill flag it |                                    |
+|      |                                              |           | never loses two cycles in a row, except when |                                    |
+|      |                                              |           | two ports whose tails share a bank are due   |                                    |
+|      |                                              |           | link writes together. A TLP that runs dry is |                                    |
 |      |                                              |           | nullified and sent again in full, and no TLP |                                    |
 |      |                                              |           | is lost.                                     |                                    |
 +------+----------------------------------------------+-----------+----------------------------------------------+------------------------------------+
