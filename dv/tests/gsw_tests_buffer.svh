@@ -168,6 +168,7 @@ int     bank_press_most;
 // Read wait, seen at the buffer's nets inside the core slice
 longint bank_read_requests;
 longint bank_lost_reads;
+longint bank_fill_cycles;
 int     bank_lost_engine[NUM_PORTS];
 int     bank_lost_misplaced;
 int     bank_spread_most;
@@ -205,6 +206,7 @@ endfunction
 function automatic void bank_clear_reads();
   bank_read_requests  = 0;
   bank_lost_reads     = 0;
+  bank_fill_cycles    = 0;
   bank_lost_misplaced = 0;
   bank_spread_most    = 0;
   for (int engine = 0; engine < NUM_PORTS; engine++) bank_lost_engine[engine] = 0;
@@ -238,10 +240,22 @@ function automatic void bank_sample();
   bank_watch_reads();
 endfunction
 
+// Fill flags of the cycle before
+`ifndef GSW_GATE_NETLIST
+logic bank_fill_before;
+
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) bank_fill_before <= 1'b0;
+  else bank_fill_before <= (|u_dut.u_core.u_buf.fill_high) === 1'b1;
+end
+`endif
+
 // A read request is lost in a cycle in which no request for its bank is
 // granted, which may happen only in a write-priority cycle on a bank that
-// shows a free row. The spread is the most free rows of a bank less the
-// fewest. A netlist of the core slice has none of these nets.
+// shows a free row. A cycle is a write-priority cycle when a write waits in it
+// or when a fill flag was set in the cycle before. The spread is the most free
+// rows of a bank less the fewest. A netlist of the core slice has none of
+// these nets.
 function automatic void bank_watch_reads();
 `ifndef GSW_GATE_NETLIST
   bit                write_first;
@@ -251,7 +265,8 @@ function automatic void bank_watch_reads();
   int                most;
   int                least;
 
-  write_first = (|u_dut.u_core.write_wait) === 1'b1;
+  write_first = (|u_dut.u_core.write_wait) === 1'b1 || bank_fill_before === 1'b1;
+  if (bank_fill_before === 1'b1) bank_fill_cycles++;
   for (int engine = 0; engine < NUM_PORTS; engine++) begin
     if (u_dut.u_core.cell_rd_req[engine].valid !== 1'b1) continue;
     bank_read_requests++;
@@ -300,21 +315,23 @@ task automatic bank_watch_drain(input int unsigned timeout);
   end
 endtask
 
-// Each egress engine loses at most one read cycle for each cycle that some
-// port counts in WRITE_WAIT
+// Reads are refused only in cycles that some port counts in WRITE_WAIT and in
+// cycles after a fill flag, which no counter shows. Each egress engine
+// therefore loses at most one read cycle for each of these.
 function automatic void bank_report_reads(input string label, input longint waits);
   int most;
   most = 0;
   for (int engine = 0; engine < NUM_PORTS; engine++) begin
     if (bank_lost_engine[engine] > most) most = bank_lost_engine[engine];
-    if (longint'(bank_lost_engine[engine]) > waits) begin
-      tb_error($sformatf("%s: engine %0d lost %0d read cycles, more than the %0d write wait cycles",
-                         label, engine, bank_lost_engine[engine], waits));
+    if (longint'(bank_lost_engine[engine]) > waits + bank_fill_cycles) begin
+      tb_error($sformatf("%s: engine %0d lost %0d read cycles, more than the %0d write wait cycles and %0d cycles after a fill flag",
+                         label, engine, bank_lost_engine[engine], waits, bank_fill_cycles));
     end
   end
 `ifndef GSW_GATE_NETLIST
-  $display("FIGURE: %s, %0d lost read cycles of %0d read requests (at most %0d on one egress engine) against %0d write wait cycles, largest spread of free rows between banks %0d",
-           label, bank_lost_reads, bank_read_requests, most, waits, bank_spread_most);
+  $display("FIGURE: %s, %0d lost read cycles of %0d read requests (at most %0d on one egress engine) against %0d write wait cycles and %0d cycles after a fill flag, largest spread of free rows between banks %0d",
+           label, bank_lost_reads, bank_read_requests, most, waits, bank_fill_cycles,
+           bank_spread_most);
 `endif
   if (bank_lost_misplaced != 0) begin
     tb_error($sformatf("%s: %0d lost read cycles outside the rule", label, bank_lost_misplaced));
@@ -590,6 +607,10 @@ task automatic test_bank_tail_press();
   bank_write_waits(waits_after);
   $display("FIGURE: tail press, %0d write wait cycles on all ports, at most %0d of %0d cells held",
            bank_wait_total(waits_before, waits_after), bank_cells_peak, BANK_BUFFER_CELLS);
+`ifndef GSW_GATE_NETLIST
+  $display("NOTE  tail press, %0d lost read cycles of %0d read requests, %0d cycles after a fill flag",
+           bank_lost_reads, bank_read_requests, bank_fill_cycles);
+`endif
 endtask
 
 // ============================================================================
