@@ -249,7 +249,9 @@ rx_framing                 A DLLP slot marked on TLP lanes and a TLP started ins
 These tests check the header partitions, the cell reserves and the bank
 matching under load. In the four bank tests every read that loses its bank
 must do so in a write-priority cycle and on a bank that shows a free row
-(:doc:`architecture` 1.3.2). The tests of the group are listed below.
+(:doc:`architecture` 1.3.2). The testbench takes a cycle as a write-priority
+cycle when a bit of ``write_wait`` is set in it or a bit of ``fill_high`` was
+set in the cycle before (5.1). The tests of the group are listed below.
 
 ========================== ===========================================================================
 Test                       Stimulus and check
@@ -264,12 +266,15 @@ bank_worst_rw              All eight ports write at link rate to rotating destin
 bank_near_full             Port 7's partner holds its credits while the other ports fill the shared
                            pool and part of their reserves (at least 4,096 cells), then the load of
                            bank_worst_rw runs on ports 0 to 6 and port 7 is released to drain.
-                           Lost read cycles and the largest spread of free rows between banks are
-                           counted at the signals listed in 5.1 and reported. No engine may lose
-                           more read cycles than the ports count in WRITE_WAIT
+                           Lost read cycles, the cycles after a fill flag and the largest spread
+                           of free rows between banks are counted at the signals listed in 5.1 and
+                           reported. No engine may lose more read cycles than the ports count in
+                           WRITE_WAIT and the cycles after a fill flag together
+                           (:doc:`interface` 3.6.6)
 bank_tail_press            The fill of bank_near_full, then all eight ports start short and long
                            writes (1 to 128 DWs) in the same cycles for 4,000 cycles, so many
-                           tail-creating writes meet in one matching
+                           tail-creating writes meet in one matching. Lost read cycles and the
+                           cycles after a fill flag are counted and reported
 bank_held_fill             The host's and drive 2's partners stop their credits, every port fills
                            the shared pool, the host streams 512-byte completions to drive 6 at
                            link rate while the drives fill their reserves to the last cells, with
@@ -277,22 +282,31 @@ bank_held_fill             The host's and drive 2's partners stop their credits,
                            and the spread of free rows are counted and checked as in bank_near_full
 ========================== ===========================================================================
 
-Neither bank_near_full nor bank_held_fill reaches a write-priority cycle. The
-results over the two start states in the simulator (``make test``) are given
-below, and the runs in Verilator gave the figures of the four-state start.
+The testbench saw no write-priority cycle in any run of bank_near_full,
+bank_tail_press or bank_held_fill. The results of the simulator runs from the
+four-state start (``make test``) and from a random start (``make regress``)
+are given below as ranges over the two runs. Verilator was not run on this
+version of the checks.
 
-============== ============= ================ =============== ========================
-Test           Read requests Lost read cycles WRITE_WAIT sum  Largest spread of free
-                                                              rows between banks
-============== ============= ================ =============== ========================
-bank_near_full 36,332 to     0                0               14 to 20
-               37,871
-bank_held_fill 17,883 to     0                0               18 to 25
-               17,905
-============== ============= ================ =============== ========================
+=============== ============= ========= ========== ============ ===============
+Test            Read requests Lost read WRITE_WAIT Cycles after Largest spread
+                              cycles    sum        a fill flag  of free rows
+                                                                between banks
+=============== ============= ========= ========== ============ ===============
+bank_near_full  36,332 to     0         0          0            14 to 17
+                38,109
+bank_tail_press 15,507 to     0         0          0            Not reported
+                15,676
+bank_held_fill  17,874 to     0         0          0            20 to 25
+                17,883
+=============== ============= ========= ========== ============ ===============
 
-The read wait itself is therefore exercised only by ``read_wait_bound`` of the
-buffer unit (5.3).
+The read wait itself is therefore exercised only by ``read_wait_bound`` and
+``read_wait_rate`` of the buffer unit (5.3). In a copy of bank_near_full with
+bit 3 of ``fill_high`` forced on for 120 cycles (seed 152, four-state start),
+the reads lost 539 cycles, 77 of them on one engine, while no write waited,
+and the checks passed. With every read grant forced low for two cycles
+instead, the per-cycle check failed the run.
 
 5.2.5 Ordering and Queues
 -------------------------
