@@ -156,6 +156,9 @@ run_one() {
      ! grep -q "^RESULT: FAIL" "$log"; then
     echo "PASS $name"
   else
+    # A run killed by a signal leaves no output of its own, so the status is
+    # kept with the log
+    echo "exit status $status" >> "$log"
     echo "FAIL $name"
   fi
 }
