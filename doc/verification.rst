@@ -729,6 +729,14 @@ machine. A random-start run compiles the testbench anew, where the four-state
 runs of a testbench share one compile, and the further seeds still run in
 Verilator in CI.
 
+``.ci/run`` on a clean clone with an empty HOME, restricted to two cores
+(``taskset -c 0,1``), took 92 minutes and ended with 376 passed and 12 failed.
+The 12 runs stopped at once while the build disk was full, and each passed
+when run again alone (known issue ``ci-time``). In that run the Verilator
+build of the top-level testbench took 15 minutes and its 112 runs 62 minutes,
+with the simulator runs and planted faults beside them. The time on eight
+cores has not been measured here.
+
 Place and route, the equivalence of the routed netlists and the gate-level
 tests were run in one call of ``make pnr`` on the RTL of this tree, and
 ``make synth`` on all three slices. The logic of the slices outside the listed
