@@ -44,7 +44,13 @@ runs = []
 if os.path.isfile(runs_path):
     runs = [line.split()[0] for line in open(runs_path) if line.strip()]
 inputs = [os.path.join(testdir, "coverage", name + ".dat") for name in runs]
-missing = [name for name, path in zip(runs, inputs) if not os.path.isfile(path)]
+# An empty file is what a run that died before writing leaves, so it counts
+# as missing
+def written(path):
+    return os.path.isfile(path) and os.path.getsize(path) > 0
+
+
+missing = [name for name, path in zip(runs, inputs) if not written(path)]
 notes += ["no coverage file from " + name for name in missing]
 verdict("coverage.runs", runs and not missing,
         "%d of %d runs" % (len(runs) - len(missing), len(runs)))
@@ -56,7 +62,7 @@ if runs and missing and all(name in known or name[:-3] in known for name in miss
 merged = os.path.join(outdir, "merged.dat")
 if os.path.exists(merged):
     os.remove(merged)
-present = [path for path in inputs if os.path.isfile(path)]
+present = [path for path in inputs if written(path)]
 merge = subprocess.run(["verilator_coverage", "--write", merged] + present,
                        capture_output=True, text=True)
 merged_ok = bool(present) and merge.returncode == 0 and os.path.isfile(merged)
