@@ -982,8 +982,13 @@ build of the top-level testbench took 15 minutes and its 112 runs 62 minutes,
 with the simulator runs and planted faults beside them. The time on eight
 cores has not been measured here.
 
-Place and route, the equivalence of the routed netlists and the gate-level
-tests were run in one call of ``make pnr`` on the RTL of this tree, and
-``make synth`` on all three slices. The logic of the slices outside the listed
-units is not laid out (``make pnr-glue`` counts it). None of these runs is
-part of ``.ci/run``.
+``make pnr`` laid out every unit of the port and buffer-and-queue slices in
+one call on the RTL of this tree, timed each at both corners and proved each
+routed netlist equal to its RTL. Its ``make gate`` step was stopped by a full
+disk on the build machine, and ``make gate`` was then run alone on the same
+tree and passed for all three slices. ``make synth`` was run on the port and
+control slices, and the buffer-and-queue slice was synthesized by the
+synthesis step of ``make gate``, which builds it as ``make synth`` does. The
+logic of the slices outside the listed units is not laid out (``make
+pnr-glue`` counts it). ``make regress`` was not run to its end on this tree.
+None of these runs is part of ``.ci/run``.

@@ -171,8 +171,9 @@ layouts.
 
 The logic of the slices outside the units is not laid out. `make pnr-glue`
 synthesizes each module that holds units with those units left as empty
-boxes, and counts the cells that remain. They were counted on this tree and
-are given below.
+boxes, and counts the cells that remain. They were counted before the last
+changes to the ingress transaction layer and the shared buffer, and are given
+below.
 
 | Module | Instances | Cells outside its units, each | Units inside |
 |---|---|---|---|
