@@ -931,15 +931,13 @@ The targets and the results are given below (``make coverage``).
 ============== ================ =====================
 Check          Target           Measured
 ============== ================ =====================
-Lines          at least 90%     97.3% of 5,134
-Branches       at least 90%     94.3% of 1,757
-Cover points   every one hit    75 of 76
+Lines          at least 90%     97.6% of 5,146
+Branches       at least 90%     94.8% of 1,757
+Cover points   every one hit    77 of 77
 ============== ================ =====================
 
-These figures are from the last full run of ``make coverage`` in ``.ci/run``,
-in which seven Verilator runs failed on a change to the reference model that
-was then withdrawn, so 160 of 167 runs were merged and the cover point
-``cover_masked_pending``, which only ``msi_mask`` reaches, was missed.
+These figures are from the last ``.ci/run`` on this tree, which merged all 176
+Verilator runs.
 
 A run without its coverage file, a merge that fails or a line of the merged
 file that cannot be read fails the check as well. The table per file and the

@@ -192,82 +192,77 @@ eight netlists, one for each `PORT_ID`. The RAM macros run on the models in
 
 ## Measured results
 
-The figures below were measured on this tree. Each names the make target
-that produced it. Targets are the statement of work's, except where a row names
-the section of the specification that sets it.
+The figures below were measured on this tree, each by the make target named
+in its row. Targets are the statement of work's, except where a row names the
+section of the specification that sets it. The traffic figures and the worked
+example come from the runs of `make test` in the `.ci/run` given below, where
+each test ran in the simulator from a four-state start and in Verilator from a
+random start, and the worse of the two is given. `make regress`, which adds the
+random-start runs in the simulator, was not run to its end on this tree.
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
-| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.80% (worst port, worst start) | at least 97% | `make test` (throughput) |
-| Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | 99.98% (worst port, worst start) | none | `make test` (throughput_64b) |
-| Egress beats carrying TLP bytes, 512-byte writes from seven ports to port 3, then to port 0 | 99.55% to each (worst egress, worst start) | none | `make test` (fanin_512) |
-| Egress beats carrying TLP bytes, one source streaming one-DW posted writes to one destination | 36.57%, one TLP every 5.00 cycles (worst start) | none | `make test` (stream_1dw) |
-| Spacing of TLP starts from one queue draining a backlog of one-DW and of 64-byte writes | 5.01 and 5.48 cycles (worst start) | at most the larger of five cycles and the link time of the TLP (5.00 and 5.48), architecture 1.6.1 | `make test` (queue_issue_rate) |
-| Egress beats carrying TLP bytes, port 0 sending 64-byte writes to all seven downstream ports at once | 78.46% over a backlog of 17 writes a port (worst port, worst start) | none | `make test` (fanout_64b) |
-| Zero-load latency, first ingress beat to first egress beat, payloads of 4, 64, 256 and 512 bytes | 36, 40, 45 and 44 cycles; 45 worst (worst start) | at most 48 | `make test` (latency) |
-| Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 99.08%, with no TLP lost, duplicated or reordered (worst start) | at least 90% | `make test` (lcrc_throughput) |
-| Egress beats carrying TLP bytes with Acks 1 us late | 99.38% (worst start) | at least 97%, the throughput target, for a replay buffer sized for a 1 us Ack round trip at full rate | `make test` (replay_window) |
+| Egress beats carrying TLP bytes, 256-byte permutation writes on all ports | 99.80% (worst port, worst of both runs) | at least 97% | `make test` (throughput) |
+| Egress beats carrying TLP bytes, 64-byte permutation writes on all ports | 99.98% (worst port) | none | `make test` (throughput_64b) |
+| Egress beats carrying TLP bytes, 512-byte writes from seven ports to port 3, then to port 0 | 99.55% to each (worst egress, worst of both runs) | none | `make test` (fanin_512) |
+| Egress beats carrying TLP bytes, one source streaming one-DW posted writes to one destination | 36.57%, one TLP every 5.00 cycles | none | `make test` (stream_1dw) |
+| Spacing of TLP starts from one queue draining a backlog of one-DW and of 64-byte writes | 5.01 and 5.48 cycles (worst of both runs) | at most the larger of five cycles and the link time of the TLP (5.00 and 5.48), architecture 1.6.1 | `make test` (queue_issue_rate) |
+| Egress beats carrying TLP bytes, port 0 sending 64-byte writes to all seven downstream ports at once | 78.46% over a backlog of 17 writes a port (worst port) | none | `make test` (fanout_64b) |
+| Zero-load latency, first ingress beat to first egress beat, payloads of 4, 64, 256 and 512 bytes | 35, 40, 45 and 44 cycles; 45 worst (worst of both runs) | at most 48 | `make test` (latency) |
+| Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 99.08%, with no TLP lost, duplicated or reordered (worst of both runs) | at least 90% | `make test` (lcrc_throughput) |
+| Egress beats carrying TLP bytes with Acks 1 us late | 99.38% (worst of both runs) | at least 97%, the throughput target, for a replay buffer sized for a 1 us Ack round trip at full rate | `make test` (replay_window) |
 | Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC, also with reads from all seven drives | the same | `make test` (credit_example, credit_example_sources) |
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
 | Worst setup slack at 450 MHz, slow corner, before layout: control slice | +269.6 ps (83,176 cells) | at least 0 | `make synth` (gsw_ctrl) |
-| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +252.1 ps with PORT_ID 0 (73,911 cells); +139.9 ps or more with each of the other seven (PORT_ID 2 worst) | at least 0 | `make synth` (gsw_port); the other port numbers by the synthesis step of `make gate-gsw_port`, which builds as `make synth` does |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | +57.6 ps, and +27 ps in the layout estimate (1,084,532 cells) | at least 0 | `make synth` (gsw_core) |
+| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +180.1 ps with PORT_ID 0 (72,476 cells); +135.5 ps or more with each of the other seven (PORT_ID 6 worst) | at least 0 | `make synth` (gsw_port); every port number by the synthesis step of `make gate`, which builds as `make synth` does |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | +32.7 ps, and +28 ps in the layout estimate (1,085,756 cells) | at least 0 | the synthesis step of `make gate` (gsw_core) |
+| Layout of the port and buffer-and-queue slices, unit by unit, at both corners, one timing mode for each corner | all 22 units in one call: every net routed, no router violation, setup and hold met at WC and BC (worst setup +171.2 ps in `gsw_buf_sched`, worst hold +11.2 ps in `gsw_buf_link` at WC), each routed netlist proved equal to its RTL; most cells after synthesis 38,372 (`gsw_hdr_store`), after layout 59,168 (`gsw_hdr_store`, 5,392 hold buffers) | every unit in one call, none past 40,000 cells after synthesis | `make pnr` |
+| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 587,223 cells), the core slice (1,085,756 cells) and the control slice (83,176 cells) | passes | `make gate` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model, 12-bit counts that wrap, rewinds walked over several cycles | 153,136 states, no error | no error | `make model` |
 | Planted faults | 38 rows: 34 killed, 2 proved equivalent (faults 5 and 10), faults 1 and 31 waived | every one killed, proved or waived (two waivers at most) | `make mutants` |
 | Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 12 of 12 proved, all full (none bounded) | every proof complete | `make formal` |
-| Layout of the port and buffer-and-queue slices, unit by unit, at both corners | all 22 units routed with no open net and no violation, setup and hold met at WC and BC (worst setup +67.2 ps in `gsw_buf_link`, worst hold +5.3 ps in `gsw_buf_discard`) and proved equal to their RTL, in one `make pnr` call on the RTL before the last changes to the write matching; `gsw_buf_sched` (worst setup +147.7 ps, worst hold +17.8 ps) and `gsw_buf_ing` (+862.7 ps, +15.2 ps) laid out again alone on this RTL, clean and proved equal; with a timing mode for each corner, all 22 units laid out again one by one on this RTL, clean and proved equal (worst setup +155.8 ps in `gsw_buf_sched`, worst hold +11.2 ps in `gsw_buf_link` at WC and `gsw_tl_rx` at BC, most cells 43,095 in `gsw_buf_acct`), in 3,914 s of synthesis, layout and equivalence in all, two units at a time | every unit in one call | `make pnr`; `make pnr-gsw_buf_sched`, `make pnr-gsw_buf_ing`; `make pnr-<unit>` for each of the 22 units |
-| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 585,010 cells) and the control slice (83,176 cells) within `make pnr`, and for the core slice of this RTL (1,084,532 cells) | passes | `make gate`; `make gate-gsw_core` |
-| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.3% of 5,134 lines, 94.3% of 1,757 branches, 75 of 76 cover points (160 of 167 runs; the seven missing runs failed on the withdrawn model change, and the missing cover point, `cover_masked_pending`, is reached only by `msi_mask`) | 90%, 90%, every cover point | `make coverage` |
+| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.6% of 5,146 lines, 94.8% of 1,757 branches, 77 of 77 cover points (176 of 176 runs) | 90%, 90%, every cover point | `make coverage` |
+| `.ci/run` on a clean clone with an empty HOME | 400 passed, 0 failed in 30 minutes of checks (30.5 minutes in all) on six cores (`taskset -c 2-7`); restricted to two cores on a tree before the last changes, 92 minutes, with 12 runs failed by a full disk; eight cores not measured | under 30 minutes on eight cores, under 110 on two | `.ci/run` |
 
-Each top-level test runs from a four-state start and from a random start state,
-and the worst of the two is given. The traffic figures and the worked example
-were measured in the simulator on this tree. `.ci/run` on a clean clone with an
-empty HOME took 62 minutes beside a synthesis and a layout run at low
-priority. That run was made with a change to the reference model that was
-then withdrawn, because it lost the predicted INTx messages of
-`random_mix_irq` (all five seeds), `msi_mask` and `hp_surprise_removal`. It
-ended with 490 passed and 23 failed, the 21 runs of those tests and the two
-coverage checks that count their Verilator runs and the cover point that only
-`msi_mask` reaches. After the withdrawal those tests pass in the simulator
-(`random_mix_irq` on seed 71 and `msi_mask` from both start states,
-`random_mix_irq` on seed 1002 and `hp_surprise_removal` from the four-state
-start) and in Verilator (all five seeds of `random_mix_irq`, `msi_mask`,
-`hp_surprise_removal` and `vc_leave_issue`). `make synth`, `make pnr`
-(which runs `make gate`) and `make pnr-glue` were run outside CI, `make pnr`
-on the RTL before the last changes to the write matching, whose two units
-were then laid out again alone. That call timed both corners in one mode.
-With a mode for each corner every unit was laid out again by its own
-`make pnr-<unit>` call, not in one `make pnr` call, and `make gate` was not
-run again. The logic of the slices outside the units is
-not laid out.
+`make synth` was run on the port and control slices of this RTL. The buffer
+and queue slice was synthesized by the synthesis step of `make gate`, which
+builds it as `make synth` does, and the port slice with every `PORT_ID` the
+same way. `make pnr` laid out the 22 units in one call on this RTL, and its
+`make gate` step was then stopped by a full disk on the build machine. `make
+gate` was run again alone on the same tree and passed for all three slices.
+The protocol models are unchanged and `make model` was not run again on this
+tree. `make pnr-glue` was last run before the changes to the ingress
+transaction layer and the write priority of the shared buffer, so its counts
+above are of that tree. The logic of the slices outside the units is not laid
+out.
 
-The cells of every unit after `make synth` are listed below, the port slice
-with PORT_ID 0.
+The cells of every unit after synthesis are listed below, the port slice with
+PORT_ID 0, the core slice from the synthesis step of `make gate`.
 
 | Slice | Unit | Instances | Cells each |
 |---|---|---|---|
-| gsw_port (PORT_ID 0) | `gsw_dl_tx` | 1 | 28,811 |
-| gsw_port (PORT_ID 0) | `gsw_tl_rx` | 1 | 19,807 |
-| gsw_port (PORT_ID 0) | `gsw_tl_tx` | 1 | 11,178 |
-| gsw_port (PORT_ID 0) | `gsw_dl_rx` | 1 | 5,882 |
-| gsw_port (PORT_ID 0) | `gsw_link_ctrl` | 1 | 5,341 |
-| gsw_core | `gsw_buf_acct` | 1 | 101,493 |
-| gsw_core | `gsw_buf_free` | 1 | 79,757 |
-| gsw_core | `gsw_qm_fin` | 1 | 51,616 |
-| gsw_core | `gsw_hdr_store` | 1 | 36,807 |
-| gsw_core | `gsw_egr_end` | 1 | 35,270 |
-| gsw_core | `gsw_qm_queues` | 9 | 21,068 to 31,697 |
-| gsw_core | `gsw_buf_banks` | 1 | 28,937 |
-| gsw_core | `gsw_egr_epoch` | 1 | 26,036 |
-| gsw_core | `gsw_buf_sched` | 1 | 21,449 |
-| gsw_core | `gsw_qm_order` | 1 | 19,397 |
-| gsw_core | `gsw_egr_read` | 8 | 15,422 to 16,622 |
-| gsw_core | `gsw_qm_link` | 1 | 16,013 |
-| gsw_core | `gsw_buf_link` | 1 | 15,725 |
-| gsw_core | `gsw_buf_ing` | 8 | 14,195 to 14,746 |
-| gsw_core | `gsw_int_drain` | 1 | 7,275 |
-| gsw_core | `gsw_egr_sched` | 8 | 5,500 to 5,632 |
+| gsw_port (PORT_ID 0) | `gsw_dl_tx` | 1 | 28,815 |
+| gsw_port (PORT_ID 0) | `gsw_tl_rx` | 1 | 19,404 |
+| gsw_port (PORT_ID 0) | `gsw_tl_tx` | 1 | 10,205 |
+| gsw_port (PORT_ID 0) | `gsw_dl_rx` | 1 | 5,894 |
+| gsw_port (PORT_ID 0) | `gsw_link_ctrl` | 1 | 5,333 |
+| gsw_core | `gsw_buf_acct` | 1 | 101,962 |
+| gsw_core | `gsw_buf_free` | 1 | 79,750 |
+| gsw_core | `gsw_qm_fin` | 1 | 52,251 |
+| gsw_core | `gsw_hdr_store` | 1 | 36,591 |
+| gsw_core | `gsw_egr_end` | 1 | 35,205 |
+| gsw_core | `gsw_qm_queues` | 9 | 20,983 to 31,603 |
+| gsw_core | `gsw_buf_banks` | 1 | 29,072 |
+| gsw_core | `gsw_egr_epoch` | 1 | 26,074 |
+| gsw_core | `gsw_buf_sched` | 1 | 21,442 |
+| gsw_core | `gsw_qm_order` | 1 | 19,468 |
+| gsw_core | `gsw_egr_read` | 8 | 15,527 to 16,567 |
+| gsw_core | `gsw_buf_link` | 1 | 15,722 |
+| gsw_core | `gsw_qm_link` | 1 | 15,269 |
+| gsw_core | `gsw_buf_ing` | 8 | 14,182 to 14,702 |
+| gsw_core | `gsw_int_drain` | 1 | 7,263 |
+| gsw_core | `gsw_egr_sched` | 8 | 5,488 to 5,626 |
 | gsw_core | `gsw_buf_discard` | 1 | 580 |
 | gsw_ctrl | `gsw_mgmt_axi` | 1 | 28,782 |
 | gsw_ctrl | `gsw_tlp_gen` | 1 | 19,601 |
@@ -282,15 +277,21 @@ with PORT_ID 0.
 | gsw_ctrl | `gsw_sync` | 1 | 84 |
 | gsw_ctrl | `gsw_acs` | 7 | 19 to 24 |
 
-This tree is not release 1.0. The 22 units have not been laid out in one
-`make pnr` call on its RTL, `.ci/run` took 62 minutes against the hour that
-the release asks for, and the known issues list a failing test
-(`config_write_beats`, where the ingress TC check of the switch uses a
-VC0 TC/VC Map one cycle late) and a read wait
-that the specification does not bound (`read-wait`). The other conditions
-hold on it: every traffic target, 450 MHz in synthesis on all three slices,
-every proof complete, no surviving planted fault beyond the two waivers, and
-line and branch coverage above 90%.
+This tree is not release 1.0. These conditions of the release hold on it:
+every traffic target, 450 MHz in synthesis on all three slices with every
+`PORT_ID`, every unit of both slices laid out in one `make pnr` call on this
+RTL (every net routed, no router violation, setup and hold met at WC and BC,
+each routed netlist proved equal to its RTL, no unit past 40,000 cells after
+synthesis), `make gate` for all three slices, every proof complete, every
+cover point hit, no surviving planted fault beyond the two waivers, and line
+and branch coverage above 90%. These do not. `make regress` was not run to
+its end on this tree. `.ci/run` restricted to two cores ended in 92 minutes
+but with 12 runs failed by a full disk, and it ran on a tree before the last
+changes, so neither bound is shown on this tree (`ci-time`). The known issues
+still list a possible overflow of the buffer's write FIFOs when the free rows
+lie in fewer banks than writing ports (`write-fifo-rate`), which is not a
+limit that the specification states, and two gaps of the checks
+(`model-write-timing`, `bank-read-watch`).
 
 ## Known issues
 
