@@ -54,9 +54,10 @@ set_load $port_load [all_outputs]
 # Reset
 # ----------------------------------------------------------------------------
 # Until placement the reset net is one unbuffered net that reaches every
-# register, so its recovery and removal checks are not timed before the
-# placer has buffered it. Layout sets GSW_RESET_PLACED in the environment to
-# time them from placement on.
-if {![info exists ::env(GSW_RESET_PLACED)]} {
+# register. Synthesis and placement run with GSW_RESET_UNBUFFERED in the
+# environment and leave its recovery and removal checks untimed, and layout
+# takes the exception off again before clock tree synthesis. Every other
+# reading of this file times both checks.
+if {[info exists ::env(GSW_RESET_UNBUFFERED)]} {
   set_false_path -from [get_ports rst_ni] -to [all_registers -async_pins]
 }

@@ -71,7 +71,7 @@ pnr:
 	@$(ROOT)/syn/pnr/summary.sh $(PNR_BUILD) $(GATE_BUILD) $(PNR_UNITS)
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@PNR_PARAMS="$(PNR_PARAMS_$*)" PNR_CELL_LIMIT=40000 \
+	@$(pre_place) PNR_PARAMS="$(PNR_PARAMS_$*)" PNR_CELL_LIMIT=40000 \
 	  $(PNR_RUN) $(ROOT)/rtl/$(call pnr_slice,$*).f $* $(PNR_CONFIG) $(PNR_BUILD)/$* \
 	  > /dev/null || true
 	@$(PNR_EQ_RUN) $(PNR_BUILD)/$* $* > /dev/null || true
@@ -86,7 +86,7 @@ pnr-glue:
 	done | tee $(PNR_BUILD)/glue/summary.txt
 
 $(addprefix pnr-glue-,$(GLUE_MODULES)): pnr-glue-%:
-	@SYNTH_BLACKBOXES="$(GLUE_BOXES_$*)" SYNTH_THREADS=$(PNR_CORES) \
+	@$(pre_place) SYNTH_BLACKBOXES="$(GLUE_BOXES_$*)" SYNTH_THREADS=$(PNR_CORES) \
 	  $(SYNTH_RUN) $(ROOT)/rtl/$(if $(filter gsw_port,$*),gsw_port,gsw_core).f $* $(SYNTH_SDC) \
 	  $(PNR_BUILD)/glue/$* > /dev/null 2>&1 || true
 	@cells=$$(awk '$$1 == "cells" {print $$2}' $(PNR_BUILD)/glue/$*/figures.txt 2>/dev/null); \

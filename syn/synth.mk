@@ -39,7 +39,11 @@ export SYNTH_THREADS    ?= 4
 # timed at the clock of gsw.sdc.
 SYNTH_AIM_PS     := 1950
 SYNTH_MAX_FANOUT := 16
-synth_aim         = SYNTH_AIM_PS=$(SYNTH_AIM_PS) SYNTH_MAX_FANOUT=$(SYNTH_MAX_FANOUT)
+synth_aim         = $(pre_place) SYNTH_AIM_PS=$(SYNTH_AIM_PS) SYNTH_MAX_FANOUT=$(SYNTH_MAX_FANOUT)
+
+# The reset net stays unbuffered until placement, so synthesis and placement
+# read gsw.sdc without its recovery and removal checks.
+pre_place         = GSW_RESET_UNBUFFERED=1
 
 .PHONY: synth $(addprefix synth-,$(SYNTH_SLICES))
 
