@@ -92,16 +92,26 @@ and LinkUp stays low for at least three cycles. A PHY that holds
 not count that beat as sent, and is never offered a beat of the old link once
 LinkUp is high again.
 
-The LCRC is a CRC-32 with polynomial ``04C11DB7`` and seed ``FFFFFFFF``. The
-sequence DW and every TLP DW are fed in order, each from bit 31 down to bit 0,
-by shifting the register left and XORing the polynomial when the bit leaving
-it differs from the input bit. The LCRC DW is the complement of the final
-register. A nullified TLP carries the final register itself and has ``nullify``
-set.
+The LCRC is the CRC-32 of the PCI Express Base Specification, with polynomial
+``04C11DB7`` and seed ``FFFFFFFF``. It covers the 16 bits ``{4'b0000,
+seq[11:0]}`` (bits 15:0 of the sequence DW, bits 15:8 first) and then every
+TLP byte in order, and each byte is fed from bit 0. The final register is
+complemented and bit-reversed, so the four LCRC bytes are the Ethernet CRC-32
+of those bytes, least significant byte first. They fill the LCRC DW in byte
+order, with LCRC byte 0 in bits 31:24. A nullified TLP carries the complement
+of its LCRC DW, computed over the DWs sent, and has ``nullify`` set. For
+example, a memory write with sequence number 0, header ``40000001 0000000F
+10000000`` and data ``12345678`` ends with the LCRC DW ``4CCFBC5C``. Bits 31:16
+of the sequence DW are covered by no CRC, and a receiver ignores them.
 
 A DLLP slot holds the four-byte DLLP body in lane 2s (type byte in bits 31:24)
-and ``{16'h0000, crc16}`` in lane 2s+1. The CRC-16 uses polynomial ``100B`` and
-seed ``FFFF`` over the 32 body bits, fed the same way, and is sent complemented.
+and the two CRC bytes in lane 2s+1, byte 4 in bits 15:8, byte 5 in bits 7:0 and
+zero in bits 31:16. The DLLP CRC is that of the Base Specification, with
+polynomial ``100B`` and seed ``FFFF`` over the four body bytes in order, each
+fed from bit 0. The final register is complemented and bit-reversed, and its
+least significant byte is byte 4. For example, InitFC1 for P on VC0 with 64
+header and 512 data credits has the body ``40100200`` and carries ``0000840D``
+in lane 2s+1. A receiver ignores bits 31:16 of lane 2s+1.
 
 The DLLP types used are below. The credit fields of flow control DLLPs are
 HdrFC in bits 21:14 and DataFC in bits 11:0. The VC ID is in bits 26:24. Ack
@@ -224,7 +234,10 @@ the shared pool, and only while the port's free header entries exceed its
 outstanding header credits. Other credits return when the TLP leaves. A TLP
 that fails its LCRC, is nullified or is squashed returns no credit. UpdateFC is
 sent when the returned credits of a type pass a threshold, or when the UpdateFC
-timer (default 200 cycles) expires with credits to report.
+timer (default 200 cycles) expires with credits to report. The types with
+credits to report at an expiry are each sent one UpdateFC in turn, whatever
+the limit, so a limit shorter than the time to send them still serves every
+type.
 
 A TLP that would exceed the credits the switch has advertised is discarded and
 reported as a receiver overflow.
@@ -268,7 +281,11 @@ reported for each cycle in which any received DLLP fails.
 
 A received TLP that passes its LCRC is checked in this order. A TLP failing a
 check is discarded, its credits are returned, and the error is logged with its
-header at the bridge of the port.
+header at the bridge of the port. The credits returned are those that the
+partner consumed: one header credit of the TLP's type and the data credits of
+its Length field (a Length of 0 is 1,024 DWs, or 256 credits), whatever payload
+arrived. A TLP behind a prefix consumes and returns the credits of the TLP
+behind the prefix.
 
 =========================== ==================================================
 Check                       Rule
@@ -296,8 +313,8 @@ forwarded: its digest arrives after the payload, so its header is passed to the
 buffer only once its last beat has been received, and it cannot start on the
 egress link before then. Compared with cut-through this adds the time to
 receive the rest of the TLP, about 1.8 cycles for every 32 bytes after the
-first beat at the x4 Gen4 rate (about 30 cycles for a 512-byte payload). The
-zero-load latency figure applies to TLPs without a digest. A TLP taken by the
+first beat at the x4 Gen4 rate (about 30 cycles for a 512-byte payload). A TLP
+taken by the
 internal function is consumed there, and a single data DW it carries is kept in
 the place of the digest.
 
@@ -360,10 +377,15 @@ Memory request from port p > 0      In the upstream bridge's windows         Uns
 Memory request from port p > 0      Bus master enable of the upstream bridge Unsupported Request
                                     clear
 Memory request from port p > 0      Otherwise                                Port 0
-Configuration Type 0, port 0        Any                                      Upstream bridge
+Configuration Type 0, port 0        Any bus number                           Upstream bridge, Unsupported Request
+                                                                             for a function other than 0
 Configuration Type 1, port 0        Bus = internal bus                       Bridge of device, Unsupported Request
-                                                                             for an absent device or function
-Configuration Type 1, port 0        Bus = secondary bus of bridge p          Port p, converted to Type 0
+                                                                             for device 7 to 31 or a function
+                                                                             other than 0
+Configuration Type 1, port 0        Bus = secondary bus of bridge p,         Port p, converted to Type 0
+                                    device 0
+Configuration Type 1, port 0        Bus = secondary bus of bridge p,         Unsupported Request
+                                    device 1 to 31
 Configuration Type 1, port 0        Bus within (secondary, subordinate] of p Port p, unchanged
 Configuration Type 1, port 0        Otherwise                                Unsupported Request
 Configuration request, port p > 0   Any                                      Unsupported Request
@@ -385,6 +407,11 @@ Message by address or ID            As memory requests and completions       As 
 Messages are not gated by bus master enable. Where the windows of several
 downstream bridges hold the address, the lowest port number is taken, and a
 request from port p takes the own-window row when that port is p.
+
+The downstream bridges do not forward ARI, so a Type 1 request for the
+secondary bus of a bridge reaches only device 0 below it. Every Unsupported
+Request of this table, the configuration requests among them, is logged at the
+bridge of the ingress port with its header (3.6.1).
 
 A TLP never goes back out of the port it came in on. A request that would, and
 is not sent to port 0 by ACS Upstream Forwarding, is an Unsupported Request. A
@@ -576,8 +603,8 @@ received copy then fails, the copy sent on is nullified and not sent again. A
 TLP that was nullified at the egress for any other reason is sent again.
 
 A TLP nullified at the egress may end before its full length. Its DWs after the
-last cell sent are zero, and it ends with ``nullify`` set and the LCRC register
-itself (3.3) computed over the DWs sent, whatever the cells held. No byte of a
+last cell sent are zero, and it ends with ``nullify`` set and the complement of
+the LCRC (3.3) computed over the DWs sent, whatever the cells held. No byte of a
 cell that the ingress has not written is sent, in a nullified TLP or any other.
 
 A TLP leaves the switch when the transmit path of its egress port takes it from
@@ -885,10 +912,10 @@ A bridge's own message carries the bridge's requester ID: the primary bus number
 with device 0 and function 0 for bridge 0, and the internal bus number with device
 *p* - 1 and function 0 for bridge *p*.
 
-An ERR_COR, ERR_NONFATAL or ERR_FATAL received on port *p* (1 to 7) is forwarded
-upstream with its own message code and requester ID when Bridge Control SERR#
-Enable of bridge *p* is set. Otherwise it is dropped and counted in
-INT_ERR_FWD_DROP. An ERR_FATAL or ERR_NONFATAL that triggers containment of port
+An ERR_COR, ERR_NONFATAL or ERR_FATAL received on port *p* (1 to 7) crosses
+bridge *p* and then bridge 0. It is forwarded upstream with its own message code
+and requester ID when Bridge Control SERR# Enable is set in both bridges.
+Otherwise it is dropped and counted in INT_ERR_FWD_DROP. An ERR_FATAL or ERR_NONFATAL that triggers containment of port
 *p* (section 3.11.3) is discarded instead, neither forwarded nor counted, and its
 requester ID is kept in the DPC Error Source ID. Forwarded messages wait in a
 queue of eight entries, and a message that arrives while the queue is full is
@@ -985,8 +1012,9 @@ Case                                                Outcome
 ==================================================  ==================================================
 Error at a port that is contained                   Logged and reported as usual, no new trigger,
                                                     reason and source ID unchanged
-ERR_FATAL or ERR_NONFATAL received on a port        Forwarded under SERR# Enable as usual, because
-that is already contained                           it triggers nothing
+ERR_FATAL or ERR_NONFATAL received on a port        Forwarded under the SERR# Enables of its bridge
+that is already contained                           and bridge 0 as usual, because it triggers
+                                                    nothing
 Release while the flush is in progress              Trigger Status reads 0, the port stays contained
                                                     until the TLPs routed before the release are
                                                     flushed

@@ -70,7 +70,7 @@ Offset   Name              Access  Reset        Description
 0x000C   LINK_SUMMARY      RO      0x00000000   Four bits per port (table below)
 0x0010   ACKNAK_LIMIT      RW      0x00000064   Bits 15:0, AckNak latency limit in cycles
 0x0014   REPLAY_LIMIT      RW      0x0000012C   Bits 15:0, replay timer limit in cycles
-0x0018   UPDATEFC_LIMIT    RW      0x000000C8   Bits 15:0, UpdateFC timer limit in cycles
+0x0018   UPDATEFC_LIMIT    RW      0x000000C8   Bits 15:0, UpdateFC timer limit in cycles, 1 or more
 0x001C   COUNTER_CLEAR     WO      0x00000000   Writing 1 to bit 0 clears every counter
 0x0020   INT_CFG_CPL       RO      0x00000000   Configuration requests completed with SC
 0x0024   INT_UR_CPL        RO      0x00000000   Completions sent with status UR
@@ -592,12 +592,14 @@ its request arrived.
 
 Configuration requests are served only when they arrive on port 0. The internal bus is the secondary
 bus of bridge 0, and it is recognized only while the secondary and primary bus
-numbers of bridge 0 differ. A Type 0 request whose bus number is not the internal
-bus addresses bridge 0. A Type 0 or Type 1 request whose bus number is the internal
-bus addresses device *d* of that bus, which is bridge *d* + 1 for *d* of 0 to 6.
-Requests with a function number other than 0, requests for device 7 or above on the
-internal bus, other Type 1 requests, poisoned configuration writes and configuration
-requests from ports 1 to 7 are completed with status UR. A poisoned write changes
+numbers of bridge 0 differ. A Type 0 request addresses bridge 0, whatever its bus
+number. Only a Type 1 request decodes the internal bus: one whose bus number is the
+internal bus addresses device *d* of that bus, which is bridge *d* + 1 for *d* of
+0 to 6. Requests with a function number other than 0, requests for device 7 or
+above on the internal bus, other Type 1 requests, poisoned configuration writes and
+configuration requests from ports 1 to 7 are completed with status UR. Each of these
+Unsupported Requests is logged at the bridge of the port on which it arrived, with
+its header, as section 3.6.1 of :doc:`interface` gives. A poisoned write changes
 no register.
 
 A configuration write takes effect in the cycle after the request is accepted, and
@@ -633,8 +635,9 @@ A non-posted request that is delivered because its destination went down or was
 flushed is completed with status UR in the same way, or with status CA where section
 3.13.4 of :doc:`interface` says so. Every completion copies the
 requester ID, tag (with T9 and T8), TC and the attributes of its request and leaves
-EP and TD clear. It is queued on VC0 of its port, with the RO and IDO attributes as
-its ordering flags and its completer ID as its ordering ID.
+EP and TD clear. It is queued on the VC that its TC maps to at its port (section
+3.6.2 of :doc:`interface`), with the RO and IDO attributes as its ordering flags and
+its completer ID as its ordering ID.
 
 Completions wait in a queue of four entries per port, which also holds the copies of
 broadcast messages. The completer stops taking requests while the queue of its oldest
