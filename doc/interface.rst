@@ -37,13 +37,15 @@ s_axi_*            both   AXI4-Lite, 16-bit address  Management slave (see 3.8)
 ===================
 
 All logic runs on ``clk_i``. ``rst_ni`` is asserted asynchronously and
-released through a two-stage synchronizer, so the logic leaves reset on the
-second rising edge after ``rst_ni`` rises. While reset is asserted and in the
-first cycle after it ends, no ``phy_tx_o`` beat is valid, received beats are
-ignored, no AXI ready is asserted, ``retrain_req_o`` and ``link_disable_o`` are
-low and the slot outputs are at their reset values (power off, indicators off).
-A transfer offered in the first cycle in which the logic is out of reset is
-accepted normally.
+released through a two-stage synchronizer. Edges below are rising edges of
+``clk_i``. When ``rst_ni`` is first sampled high at edge *E*, the logic leaves
+reset at edge *E* + 1. While reset is asserted, received beats are ignored. While
+reset is asserted and in the cycle after *E* + 1, no ``phy_tx_o`` beat is valid,
+``retrain_req_o`` and ``link_disable_o`` are low and the slot outputs are at
+their reset values (power off, indicators off). A beat at ``phy_rx_i`` in the
+cycle after *E* + 1 is received. The AXI slave asserts no ready before the cycle
+after *E* + 3, so an access presented from the cycle after *E* + 1 on is
+accepted in the cycle after *E* + 3.
 
 A core reset is a fundamental reset of every link: the PHY takes LinkUp low
 while ``rst_ni`` is asserted, and a port counts the reset as LinkUp having been
@@ -146,7 +148,9 @@ nothing else is waiting for a slot. LinkUp falling ends DL_Active at once.
 No TLP is transmitted before DL_Active. A port held by containment or
 ``link_disable_o`` leaves DL_Active only after the PHY has taken any TLP start
 already offered to it, and it offers no new TLP start from the cycle in which
-the hold is seen. A TLP that has started is then closed as nullified. No TLP
+the hold is seen. A TLP that has started when the hold is seen ends normally if
+its last beat is among the first 16 beats that the PHY takes after
+``link_disable_o`` rises, and is otherwise closed as nullified. No TLP
 starts while the port waits in DL_Inactive. TLPs are received in DL_Init and
 DL_Active.
 
@@ -193,7 +197,10 @@ for replay until acknowledged. An Ack or Nak naming *s* is accepted when
 discarded and reported as a Data Link Protocol Error. An accepted Ack purges
 every TLP up to *s*. An accepted Nak purges up to *s* and then replays every
 remaining TLP in order, so a Nak naming ACKD_SEQ replays everything. The replay
-timer (default 300 cycles) replays all unacknowledged TLPs when it expires. A
+timer (default 300 cycles) replays all unacknowledged TLPs when it expires. It
+starts when the PHY takes the last beat of a TLP while the timer is stopped,
+restarts from zero when an Ack or Nak purges TLPs and some remain, and stops
+when no TLP is unacknowledged or a replay starts. A
 Nak received during a replay purges and restarts the replay after the TLP being
 sent. An Ack received during a replay that purges every TLP ends the replay after
 the TLP being sent. One that leaves TLPs unacknowledged lets the replay go on,
@@ -240,7 +247,7 @@ the limit, so a limit shorter than the time to send them still serves every
 type.
 
 A TLP that would exceed the credits the switch has advertised is discarded and
-reported as a receiver overflow.
+reported as a receiver overflow. It returns no credit.
 
 3.5.2 Credits of the link partner
 ---------------------------------
@@ -537,16 +544,18 @@ traffic.
 -------------------------
 
 Every TLP accepted by the receive DLL leaves the switch exactly once, or is
-discarded under one of the rules below and counted in the management counters.
+discarded under one of the rules below. The table names the counter that counts
+each discard, or says that the discard is only logged in AER (3.6.1).
 
 ================================ ==============================================
 Rule                             Counter
 ================================ ==============================================
-Malformed TLP                    Malformed, at the ingress port
-Posted Unsupported Request       Posted drops, at the ingress port
+Malformed TLP                    None, logged in AER only
+Receiver Overflow                None, logged in AER only
+Posted Unsupported Request       INT_POSTED_DROP
 Posted TLP or completion to a    Posted drops or completion drops, at the
 port that is not in DL_Active    egress port
-Completion with no destination   Completion drops, at the ingress port
+Completion with no destination   INT_CPL_DROP
 Message terminated by the        INT_MSG_ERR, INT_MSG_INTX or INT_MSG_OTHER
 internal function
 Broadcast message from port 0    INT_MSG_BCAST (its copies leave as in 3.13.2)
@@ -602,9 +611,10 @@ A TLP may be sent while it is still being received (cut-through). If its
 received copy then fails, the copy sent on is nullified and not sent again. A
 TLP that was nullified at the egress for any other reason is sent again.
 
-A TLP nullified at the egress may end before its full length. Its DWs after the
-last cell sent are zero, and it ends with ``nullify`` set and the complement of
-the LCRC (3.3) computed over the DWs sent, whatever the cells held. No byte of a
+A TLP nullified at the egress may end before its full length. Its payload DWs
+after the last cell sent are zero, and a digest is sent as received. It ends
+with ``nullify`` set and the complement of the LCRC (3.3) computed over the DWs
+sent, whatever the cells held. No byte of a
 cell that the ingress has not written is sent, in a nullified TLP or any other.
 
 A TLP leaves the switch when the transmit path of its egress port takes it from
@@ -672,8 +682,9 @@ LinkUp falls on port 0          As above, and ``link_disable_o`` is asserted on 
                                 until port 0 is in DL_Active again
 Secondary bus reset of bridge p ``link_disable_o[p]`` asserted while the bit is set, the DL of
                                 port p goes to DL_Inactive
-``link_disable_o[p]`` high      The PHY takes LinkUp low and the partner resets its DLL. The port
-                                leaves DL_Inactive only after LinkUp has been low and is high again
+``link_disable_o[p]`` high      The PHY takes LinkUp low for any assertion, however short, and the
+                                partner resets its DLL. The port leaves DL_Inactive only after
+                                LinkUp has been low and is high again
 =============================== ===============================================================
 
 A port whose LinkUp fell leaves DL_Inactive only when LinkUp is high again and
@@ -916,8 +927,10 @@ An ERR_COR, ERR_NONFATAL or ERR_FATAL received on port *p* (1 to 7) crosses
 bridge *p* and then bridge 0. It is forwarded upstream with its own message code
 and requester ID when Bridge Control SERR# Enable is set in both bridges.
 Otherwise it is dropped and counted in INT_ERR_FWD_DROP. An ERR_FATAL or ERR_NONFATAL that triggers containment of port
-*p* (section 3.11.3) is discarded instead, neither forwarded nor counted, and its
-requester ID is kept in the DPC Error Source ID. Forwarded messages wait in a
+*p* (section 3.11.3) is discarded instead, neither forwarded nor counted in
+INT_ERR_FWD_DROP, and its requester ID is kept in the DPC Error Source ID. It is
+counted in INT_MSG_ERR, like every ERR message that the internal function
+accepts. Forwarded messages wait in a
 queue of eight entries, and a message that arrives while the queue is full is
 dropped and counted in INT_ERR_FWD_DROP as well.
 
@@ -1113,7 +1126,10 @@ The following are power faults. Each sets Power Fault Detected.
 
 A power fault while the slot is Powering or On turns it Off at once and sets
 PCC to 1, so software must write PCC to 0 again to restore power. A fault
-while the slot is Off changes only the status bit.
+while the slot is Off changes only the status bit. A rising edge of
+``slot_power_fault_i`` sets Power Fault Detected at the third rising edge of
+``clk_i`` after the input changes, and turns the slot Off with PCC set to 1 at
+the fifth.
 
 The link of port p is held disabled while its slot is not On. This condition
 joins those of 4.4.7 in :doc:`registers` and reaches ``link_disable_o`` one
@@ -1273,7 +1289,8 @@ Card removed while On                             Presence Detect Changed set, p
                                                   software turns it off
 Power fault while Powering                        Slot Off, PCC set to 1, Power Fault Detected set,
                                                   Command Completed set if a command is waiting
-Power fault and a write of PCC in the same cycle  The fault wins, so the slot is Off and PCC is 1
+Write of PCC stored at or before the fifth        The fault wins, so the slot is Off and PCC is 1
+rising edge after ``slot_power_fault_i`` rises
 Power good and a power fault in the same cycle    The fault wins
 of Powering
 Status event and write of 1 to its bit in the     The bit stays set
@@ -1300,9 +1317,9 @@ are accepted one a cycle at most, in turn with the requests of 4.5 in
 :doc:`registers`, and each accepted message is counted once in one of the
 message counters.
 
-A message delivered because its destination port was down or contained is
-discarded and counted in INT_POSTED_DROP, and none of the rules below applies
-to it.
+Routing does not look at the state of a port. A message routed to a port that
+is not in DL_Active is dropped at that port and counted in its POSTED_DROP
+(3.6.5).
 
 3.13.1 Received Messages
 ------------------------
@@ -1345,7 +1362,9 @@ the ordering barrier of a copy is kept on VC0 only. Since TC0 always maps to
 VC0, an INTx message that arrives on VC1 is always discarded. An ERR or INTx
 message arriving on port 0, and a PME_TO_Ack, Set_Slot_Power_Limit or
 broadcast other than vendor-defined type 1 arriving on ports 1 to 7, are
-unsupported and fall to the last row.
+unsupported and fall to the last row. A message of the last row is logged as
+an Unsupported Request at the bridge of the port it arrived on, with its
+header, and because it is posted the error is not advisory.
 
 An ERR message is passed on with its arrival port, its severity (from the
 code) and its requester ID (header bytes 4 and 5). The error units decide
@@ -1429,9 +1448,11 @@ bridge *p* is set (3.11.3)
 Any other request                                UR
 ================================================ ======
 
-A CA completion has the fields of the UR completion for the same request,
-other than its status. INT_CA_CPL counts CA completions and INT_UR_CPL counts
-UR completions.
+When a Surprise Down contains a port, a request flushed at the fall that the
+internal completer takes before the containment is completed with UR, even
+with DPC Completion Control set. A CA completion has the fields of the UR
+completion for the same request, other than its status. INT_CA_CPL counts CA
+completions and INT_UR_CPL counts UR completions.
 
 3.13.5 Switch-Generated TLPs on Port 0
 --------------------------------------

@@ -41,9 +41,9 @@ the cycle after ARVALID is seen high, and RVALID is asserted two cycles after th
 handshake. A new address is not accepted while the response of the previous access
 of the same kind is pending.
 
-No ready is asserted while reset is asserted, in the cycle in which reset is
-released, or in the cycle after it. An access presented in the first cycle after
-reset is accepted later and completes normally.
+No ready is asserted while reset is asserted or before the cycle that section 3.2
+of :doc:`interface` gives, and an access presented earlier is accepted in that cycle
+and completes normally.
 
 A read returns the register value after every write whose write handshake took place
 before the read address handshake.
@@ -70,7 +70,7 @@ Offset   Name              Access  Reset        Description
 0x000C   LINK_SUMMARY      RO      0x00000000   Four bits per port (table below)
 0x0010   ACKNAK_LIMIT      RW      0x00000064   Bits 15:0, AckNak latency limit in cycles
 0x0014   REPLAY_LIMIT      RW      0x0000012C   Bits 15:0, replay timer limit in cycles
-0x0018   UPDATEFC_LIMIT    RW      0x000000C8   Bits 15:0, UpdateFC timer limit in cycles, 1 or more
+0x0018   UPDATEFC_LIMIT    RW      0x000000C8   Bits 15:0, UpdateFC timer limit in cycles
 0x001C   COUNTER_CLEAR     WO      0x00000000   Writing 1 to bit 0 clears every counter
 0x0020   INT_CFG_CPL       RO      0x00000000   Configuration requests completed with SC
 0x0024   INT_UR_CPL        RO      0x00000000   Completions sent with status UR
@@ -88,7 +88,7 @@ Offset   Name              Access  Reset        Description
 =======  ================  ======  ===========  =============================================
 
 The timer limits apply to all eight ports. Bits 31:16 of the three limit registers
-read as zero. COUNTER_CLEAR reads as zero.
+read as zero. UPDATEFC_LIMIT must not be written with 0. COUNTER_CLEAR reads as zero.
 
 LINK_SUMMARY holds the four bits below for port *p* at bits 4\ *p*\ +3 to 4\ *p*.
 
@@ -113,7 +113,8 @@ that completed with Successful Completion, reads and writes alike. INT_UR_CPL co
 every Unsupported Request completion that the internal completer generates, and
 INT_CA_CPL every Completer Abort completion. INT_POSTED_DROP counts posted requests
 other than messages that reach the internal completer, whatever the reason, and
-messages delivered because their destination was down or contained. INT_CPL_DROP
+messages that fail an access control check, which no message counter counts.
+INT_CPL_DROP
 counts completions routed to the internal function, and generated completions
 discarded because their port left DL_Active before they were sent.
 
@@ -123,7 +124,8 @@ rules of section 3.13.1 of :doc:`interface`. INT_BCAST_DROP counts one for every
 downstream port that gets no copy of a broadcast message because it is not in
 DL_Active, and one for every copy discarded from its queue because its port left
 DL_Active. INT_ERR_FWD_DROP counts ERR messages from ports 1 to 7 that the error
-units do not forward upstream because SERR# Enable is clear. INT_UP_DROP counts the
+units do not forward upstream because SERR# Enable of their bridge or of bridge 0
+is clear, or because the forward queue is full. INT_UP_DROP counts the
 switch-generated messages for port 0 (ERR, PME_TO_Ack, INTx and MSI) discarded
 because port 0 was not in DL_Active. Several events of one counter in a cycle add
 together.
@@ -160,7 +162,12 @@ Offset   Name            Access  Reset        Description
 
 The counters follow section 4.2.1. The port slice and the buffer slice define each
 event, and a counter adds one per cycle in which its event is flagged (for the byte
-counters, the number of bytes reported in that cycle).
+counters, the number of bytes reported in that cycle). TLP_RX and BYTES_RX count the
+TLPs that the receive data link layer accepts, so duplicates, nullified TLPs and TLPs
+with a bad LCRC are not counted. The byte counters count header, payload and digest
+bytes, not the sequence number or the LCRC. REPLAY counts a replay timer expiry as a
+replay, and Replay Timer Timeout is logged, even when an Ack then purges every TLP
+before one is resent.
 
 PORT_STATUS has the fields below.
 
@@ -252,6 +259,7 @@ Offset  Bits    Field                           Access  Reset
 0x2C    31:0    Prefetchable Limit Upper 32     RW      0x00000000
 0x34    7:0     Capabilities Pointer            RO      0x40
 0x3C    7:0     Interrupt Line                  RW      0x00
+0x3C    15:8    Interrupt Pin                   RO      0x01
 0x3C    16      Parity Error Response (BC)      RW      0
 0x3C    17      SERR# Enable (BC)               RW      0
 0x3C    22      Secondary Bus Reset (BC)        RW      0
@@ -289,6 +297,7 @@ Offset  Bits    Field                                   Access  Reset
 0x48    14:12   Max Read Request Size                   RW      0x2
 0x4C    3:0     Max Link Speed (16.0 GT/s)              RO      0x4
 0x4C    9:4     Maximum Link Width                      RO      0x04
+0x4C    19      Surprise Down Error Reporting Capable   RO      note 3
 0x4C    20      Data Link Layer Link Active Reporting   RO      1
 0x4C    31:24   Port Number                             RO      *p*
 0x50    4       Link Disable (bridges 1 to 7)           RW      0
@@ -305,6 +314,7 @@ Notes on the table:
 
 1. Negotiated Link Width reads 0x04 while LinkUp is high and zero otherwise.
 2. Data Link Layer Link Active reads 1 while the port is in DL_Active.
+3. Surprise Down Error Reporting Capable reads 1 on bridges 1 to 7 and 0 on bridge 0.
 
 4.4.3.1 Slot Registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -610,7 +620,8 @@ a later request to the same register reads the new value.
 
 The completer ID of bridge 0 is its primary bus number with device 0 and function
 0. The completer ID of bridge *p* (1 to 7) is the internal bus number with device
-*p* - 1 and function 0. A UR completion carries the completer ID of the bridge of
+*p* - 1 and function 0. The completion of a configuration write carries the completer
+ID held before the write. A UR completion carries the completer ID of the bridge of
 the port on which the request arrived.
 
 =============================  =========================================================
