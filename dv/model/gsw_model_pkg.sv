@@ -705,6 +705,10 @@ package gsw_model_pkg;
       return mem_enable() && window_hit(address);
     endfunction
 
+    function bit claims_buses();
+      return secondary_bus() > primary_bus();
+    endfunction
+
     function bit bus_in_range(logic [7:0] bus);
       return secondary_bus() <= bus && bus <= subordinate_bus();
     endfunction
@@ -1242,10 +1246,9 @@ package gsw_model_pkg;
         result.reason = "configuration from below";
         return result;
       end
-      bus = tlp.target_bus();
-      on_internal = bus == internal_bus() &&
-                    bridges[UPSTREAM_PORT].primary_bus() != bridges[UPSTREAM_PORT].secondary_bus();
-      if (tlp.tlp_type() == TYPE_CFG0 && !on_internal) begin
+
+      // Type 0 addresses the upstream bridge on any bus
+      if (tlp.tlp_type() == TYPE_CFG0) begin
         if (tlp.target_function() != 0) begin
           result.reason = "absent function";
           return result;
@@ -1254,9 +1257,13 @@ package gsw_model_pkg;
         result.bridge = UPSTREAM_PORT;
         return result;
       end
-      if (on_internal || tlp.tlp_type() == TYPE_CFG0) begin
-        if (on_internal && int'(tlp.target_device()) < NUM_DS_PORTS &&
-            tlp.target_function() == 0) begin
+
+      // Internal bus
+      bus = tlp.target_bus();
+      on_internal = bus == internal_bus() &&
+                    bridges[UPSTREAM_PORT].primary_bus() != bridges[UPSTREAM_PORT].secondary_bus();
+      if (on_internal) begin
+        if (int'(tlp.target_device()) < NUM_DS_PORTS && tlp.target_function() == 0) begin
           result.kind   = ROUTE_CONFIG;
           result.bridge = int'(tlp.target_device()) + 1;
         end else begin
@@ -1264,15 +1271,22 @@ package gsw_model_pkg;
         end
         return result;
       end
+
+      // Below the downstream bridges, which do not forward ARI
       for (int port = 1; port < NUM_PORTS; port++) begin
-        if (bus == bridges[port].secondary_bus()) begin
-          result.kind = ROUTE_CONVERT;
-          result.dest = port;
+        if (bridges[port].claims_buses() && bus == bridges[port].secondary_bus()) begin
+          if (tlp.target_device() != 0) begin
+            result.reason = "device number on a secondary bus";
+          end else begin
+            result.kind = ROUTE_CONVERT;
+            result.dest = port;
+          end
           return result;
         end
       end
       for (int port = 1; port < NUM_PORTS; port++) begin
-        if (bus > bridges[port].secondary_bus() && bus <= bridges[port].subordinate_bus()) begin
+        if (bridges[port].claims_buses() && bus > bridges[port].secondary_bus() &&
+            bus <= bridges[port].subordinate_bus()) begin
           result.kind = ROUTE_FORWARD;
           result.dest = port;
           return result;
