@@ -198,6 +198,20 @@ config_write_beats         Configuration writes that grow the window of bridge 3
                            The sweep must reach first beats 0, 15 and 16 cycles and a last beat 0
                            cycles after the write's beat, and a TLP whose first beat comes less
                            than 16 and whose last beat 16 or more cycles after it
+cfg_device_number          Type 1 reads for devices 1, 3 and 31 on the secondary bus of every
+                           downstream bridge, and writes for devices 3 and 31, each completed with
+                           UR by bridge 0 and logged there with its header, while device 0 is
+                           converted and a request beyond the secondary bus leaves unchanged with
+                           its device number
+cfg_absent_ur_log          Devices 7, 9, 20 and 31 and functions 1, 3, 4 and 7 of present devices on
+                           the internal bus, and functions 1 to 7 of bridge 0 by Type 0, reads and
+                           writes. Each needs a UR completion, INT_UR_CPL, status bit 20, First
+                           Error Pointer 20 and its header in the Header Log of bridge 0, Advisory
+                           Non-Fatal Error, and ERR_COR without ERR_NONFATAL once every report
+                           enable is set. The writes must leave offset 0x3C of every bridge unchanged
+cfg_type0_bus              Type 0 reads and Interrupt Line writes with the internal bus, the buses of
+                           ports 3 and 7, the bus behind port 7 and two foreign buses, devices 0 and
+                           31, all answered by bridge 0 and changing no other bridge
 ========================== ===========================================================================
 
 5.2.2 Credits and Flow Control

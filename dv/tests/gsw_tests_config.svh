@@ -1058,6 +1058,224 @@ task automatic test_config_write_beats();
 endtask
 
 // ============================================================================
+// Configuration decode and Unsupported Request logging
+// ============================================================================
+localparam int CFG_AER_POINTER = 'h158;
+localparam int CFG_AER_HEADER  = 'h15C;
+localparam int CFG_PCIE_CAP    = 'h40;
+
+// One host request that bridge 0 must answer with UR and log with its header.
+// The status registers of bridge 0 are cleared first, so every case takes the
+// First Error Pointer afresh.
+task automatic cfg_expect_ur(input bit write, input bit type1, input bit [7:0] bus,
+                             input bit [4:0] device, input bit [2:0] function_num,
+                             input int offset, input bit [31:0] value = 32'h0);
+  /*verilator no_inline_task*/
+  gsw_tlp      request;
+  gsw_tlp      reply;
+  logic [31:0] ur_before;
+  logic [31:0] data;
+  int          model_before;
+  string       name;
+
+  clear_err_status(0);
+  axi_read(AXI_INT_UR_CPL, ur_before);
+  model_before = model_env.model.ur_completions;
+  request = tlp_cfg(write, type1, bus, device, function_num, offset, HOST_RID, host_tag++,
+                    cfg_wire(value));
+  name    = $sformatf("%s bus %0d device %0d function %0d", request.kind_name(), bus, device,
+                      function_num);
+  partners[0].send(request);
+  wait_cpl(0, HOST_RID, request.tag(), 4000, reply);
+  settle(4000);
+  wait_cycles(20);
+
+  // Completion
+  if (reply == null) begin
+    tb_error($sformatf("%s: no completion", name));
+  end else if (reply.cpl_status() != STATUS_UR || reply.completer_id() != bridge_id(0) ||
+               reply.has_data() || reply.byte_count() != 12'd4 || reply.lower_addr() != 7'd0) begin
+    tb_error($sformatf("%s: completion %s", name, reply.sprint()));
+  end
+  if (model_env.model.ur_completions != model_before + 1) begin
+    tb_error($sformatf("%s: the model completed %0d with UR", name,
+                       model_env.model.ur_completions - model_before));
+  end
+  check_counter(AXI_INT_UR_CPL, ur_before, 1, $sformatf("%s: INT_UR_CPL", name));
+
+  // Advisory Non-Fatal Unsupported Request at bridge 0
+  axi_read(cfg_window(0, CFG_AER_UNC_STS), data);
+  if (data != 32'h0010_0000) tb_error($sformatf("%s: uncorrectable status %08h", name, data));
+  axi_read(cfg_window(0, CFG_AER_COR_STS), data);
+  if (data != 32'h0000_2000) tb_error($sformatf("%s: correctable status %08h", name, data));
+  axi_read(cfg_window(0, CFG_AER_POINTER), data);
+  if (data[4:0] != 5'd20) tb_error($sformatf("%s: First Error Pointer %0d", name, data[4:0]));
+  for (int index = 0; index < 4; index++) begin
+    axi_read(cfg_window(0, CFG_AER_HEADER + 4 * index), data);
+    if (data != ((index < 3) ? request.hdr[index] : 32'h0)) begin
+      tb_error($sformatf("%s: Header Log DW %0d %08h", name, index, data));
+    end
+  end
+  check_err_regs(0);
+endtask
+
+// Interrupt Line of every bridge, through the management window
+task automatic read_int_lines(output logic [31:0] values[NUM_PORTS]);
+  for (int bridge = 0; bridge < NUM_PORTS; bridge++) begin
+    axi_read(cfg_window(bridge, CFG_BRIDGE_CTRL), values[bridge]);
+  end
+endtask
+
+task automatic check_ur_total(input logic [31:0] ur_before, input int model_before);
+  check_counter(AXI_INT_UR_CPL, ur_before, model_env.model.ur_completions - model_before,
+                "INT_UR_CPL over the test");
+  for (int bridge = 1; bridge < NUM_PORTS; bridge++) check_err_regs(bridge);
+endtask
+
+// Type 1 requests for the secondary bus of every downstream bridge. Only device
+// 0 is converted and forwarded. Beyond the secondary bus the request leaves
+// unchanged with its device number.
+task automatic test_cfg_device_number();
+  int          devices[3] = '{1, 3, 31};
+  logic [31:0] ur_before;
+  int          model_before;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  axi_read(AXI_INT_UR_CPL, ur_before);
+  model_before = model_env.model.ur_completions;
+
+  for (int port = 1; port < NUM_PORTS; port++) begin
+    host_cfg_raw(1'b0, 1'b1, port_bus(port), 5'd0, 3'd0, 'h00, 32'h0);
+    foreach (devices[index]) begin
+      cfg_expect_ur(1'b0, 1'b1, port_bus(port), 5'(devices[index]), 3'd0, 'h00);
+    end
+  end
+
+  // Writes, another function and the bus behind port 7
+  cfg_expect_ur(1'b1, 1'b1, port_bus(2), 5'd3, 3'd0, 'h10, 32'hCAFE_0000);
+  cfg_expect_ur(1'b1, 1'b1, port_bus(5), 5'd31, 3'd0, CFG_BRIDGE_CTRL, 32'h0000_005A);
+  cfg_expect_ur(1'b0, 1'b1, port_bus(4), 5'd1, 3'd2, 'h00);
+  host_cfg_raw(1'b0, 1'b1, EXTRA_BUS, 5'd3, 3'd0, 'h00, 32'h0);
+  host_cfg_raw(1'b1, 1'b1, EXTRA_BUS, 5'd31, 3'd0, 'h10, 32'hCAFE_0000);
+  model_close();
+  check_ur_total(ur_before, model_before);
+endtask
+
+// Absent devices and functions on the internal bus and absent functions of the
+// upstream bridge, reads and writes. A write must change no bridge.
+task automatic test_cfg_absent_ur_log();
+  int          devices[3] = '{7, 20, 31};
+  logic [31:0] lines_before[NUM_PORTS];
+  logic [31:0] lines_after[NUM_PORTS];
+  logic [31:0] ur_before;
+  int          model_before;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  axi_read(AXI_INT_UR_CPL, ur_before);
+  model_before = model_env.model.ur_completions;
+  read_int_lines(lines_before);
+
+  // Internal bus
+  foreach (devices[index]) begin
+    cfg_expect_ur(1'b0, 1'b1, INTERNAL_BUS, 5'(devices[index]), 3'd0, 'h00);
+  end
+  cfg_expect_ur(1'b0, 1'b1, INTERNAL_BUS, 5'd1, 3'd3, 'h00);
+  cfg_expect_ur(1'b0, 1'b1, INTERNAL_BUS, 5'd0, 3'd1, CFG_PCIE_CAP);
+  cfg_expect_ur(1'b0, 1'b1, INTERNAL_BUS, 5'd6, 3'd7, 'h00);
+  cfg_expect_ur(1'b1, 1'b1, INTERNAL_BUS, 5'd9, 3'd0, CFG_BRIDGE_CTRL, 32'h0000_005A);
+  cfg_expect_ur(1'b1, 1'b1, INTERNAL_BUS, 5'd2, 3'd4, CFG_BRIDGE_CTRL, 32'h0000_005A);
+
+  // Upstream bridge, functions 1 to 7
+  for (int function_num = 1; function_num < 8; function_num++) begin
+    cfg_expect_ur(1'b0, 1'b0, UPSTREAM_BUS, 5'd0, 3'(function_num), 'h00);
+  end
+  cfg_expect_ur(1'b1, 1'b0, UPSTREAM_BUS, 5'd0, 3'd1, CFG_BRIDGE_CTRL, 32'h0000_005A);
+
+  read_int_lines(lines_after);
+  for (int bridge = 0; bridge < NUM_PORTS; bridge++) begin
+    if (lines_after[bridge] != lines_before[bridge]) begin
+      tb_error($sformatf("register 3C of bridge %0d went from %08h to %08h", bridge,
+                         lines_before[bridge], lines_after[bridge]));
+    end
+  end
+
+  // With Advisory Non-Fatal unmasked and every enable set, each UR requests
+  // ERR_COR and never ERR_NONFATAL
+  err_cfg_write(0, CFG_AER_COR_MASK, 32'h0, 4'hF);
+  set_reporting(0, 4'b1111, 1'b1);
+  cfg_expect_ur(1'b0, 1'b1, INTERNAL_BUS, 5'd20, 3'd0, 'h00);
+  cfg_expect_ur(1'b0, 1'b0, UPSTREAM_BUS, 5'd0, 3'd5, 'h00);
+  model_close();
+  check_ur_total(ur_before, model_before);
+endtask
+
+// Type 0 requests reach the upstream bridge whatever their bus and device
+// numbers, also on the internal bus and on the buses below the switch
+task automatic test_cfg_type0_bus();
+  bit [7:0]    buses[6] = '{INTERNAL_BUS, port_bus(3), port_bus(7), EXTRA_BUS, 8'h40, 8'hFF};
+  int          devices[2] = '{0, 31};
+  logic [31:0] lines_before[NUM_PORTS];
+  logic [31:0] lines_after[NUM_PORTS];
+  logic [31:0] expected;
+  logic [31:0] known;
+  logic [31:0] ur_before;
+  logic [31:0] value;
+  int          model_before;
+  gsw_tlp      request;
+  gsw_tlp      reply;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  axi_read(AXI_INT_UR_CPL, ur_before);
+  model_before = model_env.model.ur_completions;
+
+  foreach (buses[index]) begin
+    foreach (devices[slot]) begin
+      int device = devices[slot];
+      read_int_lines(lines_before);
+
+      // Read of the PCI Express capability
+      request = tlp_cfg(1'b0, 1'b0, buses[index], 5'(device), 3'd0, CFG_PCIE_CAP, HOST_RID,
+                        host_tag++);
+      partners[0].send(request);
+      wait_cpl(0, HOST_RID, request.tag(), 4000, reply);
+      model_env.model.bridges[0].read(CFG_PCIE_CAP / 4, expected, known);
+      if (reply == null) begin
+        tb_error($sformatf("no completion for %s", request.sprint()));
+      end else if (reply.cpl_status() != STATUS_SC || reply.completer_id() != bridge_id(0) ||
+                   !reply.has_data() ||
+                   ((cfg_wire(reply.payload[0]) ^ expected) & known) != 0) begin
+        tb_error($sformatf("%s answered by %s, bridge 0 holds %08h", request.sprint(),
+                           reply.sprint(), expected));
+      end
+
+      // Interrupt Line written through the same bus and device
+      value = {24'h0, 8'h5A ^ buses[index] ^ 8'(device)};
+      host_cfg_raw(1'b1, 1'b0, buses[index], 5'(device), 3'd0, CFG_BRIDGE_CTRL, value, 4'b0001);
+      host_cfg_raw(1'b0, 1'b0, buses[index], 5'(device), 3'd0, CFG_BRIDGE_CTRL, 32'h0);
+      read_int_lines(lines_after);
+      if (lines_after[0][7:0] != value[7:0]) begin
+        tb_error($sformatf("bus %0d device %0d: Interrupt Line of bridge 0 reads %02h, wrote %02h",
+                           buses[index], device, lines_after[0][7:0], value[7:0]));
+      end
+      for (int bridge = 1; bridge < NUM_PORTS; bridge++) begin
+        if (lines_after[bridge] != lines_before[bridge]) begin
+          tb_error($sformatf("bus %0d device %0d: register 3C of bridge %0d went from %08h to %08h",
+                             buses[index], device, bridge, lines_before[bridge],
+                             lines_after[bridge]));
+        end
+      end
+      check_cfg_window(0, CFG_BRIDGE_CTRL);
+    end
+  end
+  model_close();
+  check_ur_total(ur_before, model_before);
+  check_err_regs(0);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_config_test(input string name, output bit found);
@@ -1081,6 +1299,9 @@ task automatic gsw_run_config_test(input string name, output bit found);
     "acs_redirect_both":  `GSW_TEST(test_acs_redirect_both())
     "axi_stall":          `GSW_TEST(test_axi_stall())
     "config_write_beats": `GSW_TEST(test_config_write_beats())
+    "cfg_device_number":  `GSW_TEST(test_cfg_device_number())
+    "cfg_absent_ur_log":  `GSW_TEST(test_cfg_absent_ur_log())
+    "cfg_type0_bus":      `GSW_TEST(test_cfg_type0_bus())
     default:              found = 1'b0;
   endcase
 endtask
