@@ -212,6 +212,10 @@ cfg_absent_ur_log          Devices 7, 9, 20 and 31 and functions 1, 3, 4 and 7 o
 cfg_type0_bus              Type 0 reads and Interrupt Line writes with the internal bus, the buses of
                            ports 3 and 7, the bus behind port 7 and two foreign buses, devices 0 and
                            31, all answered by bridge 0 and changing no other bridge
+cfg_bus_unclaimed          Type 1 requests for the buses of bridge 4 with its secondary bus number
+                           equal to its primary bus number and of bridge 7 with it below, each
+                           completed with UR and logged at bridge 0, then forwarded again once the
+                           bus numbers are restored
 ========================== ===========================================================================
 
 5.2.2 Credits and Flow Control

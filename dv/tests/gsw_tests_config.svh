@@ -1275,6 +1275,35 @@ task automatic test_cfg_type0_bus();
   check_err_regs(0);
 endtask
 
+// Bridges whose secondary bus number is not above their primary bus number
+// claim no bus, so configuration requests for their buses are unsupported
+task automatic test_cfg_bus_unclaimed();
+  logic [31:0] ur_before;
+  int          model_before;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  axi_read(AXI_INT_UR_CPL, ur_before);
+  model_before = model_env.model.ur_completions;
+
+  // Secondary equal to primary on bridge 4, below it on bridge 7
+  host_cfg_write(4, CFG_BUS, {8'h00, port_bus(4), port_bus(4), port_bus(4)});
+  host_cfg_write(7, CFG_BUS, {8'h00, EXTRA_BUS, port_bus(7), EXTRA_BUS});
+  cfg_expect_ur(1'b0, 1'b1, port_bus(4), 5'd0, 3'd0, 'h00);
+  cfg_expect_ur(1'b1, 1'b1, port_bus(4), 5'd0, 3'd0, 'h10, 32'hCAFE_0000);
+  cfg_expect_ur(1'b0, 1'b1, port_bus(7), 5'd0, 3'd0, 'h00);
+  cfg_expect_ur(1'b0, 1'b1, EXTRA_BUS, 5'd0, 3'd0, 'h00);
+
+  // Bus numbers restored
+  host_cfg_write(4, CFG_BUS, {8'h00, port_bus(4), port_bus(4), INTERNAL_BUS});
+  host_cfg_write(7, CFG_BUS, {8'h00, EXTRA_BUS, port_bus(7), INTERNAL_BUS});
+  host_cfg_raw(1'b0, 1'b1, port_bus(4), 5'd0, 3'd0, 'h00, 32'h0);
+  host_cfg_raw(1'b0, 1'b1, port_bus(7), 5'd0, 3'd0, 'h00, 32'h0);
+  host_cfg_raw(1'b0, 1'b1, EXTRA_BUS, 5'd0, 3'd0, 'h00, 32'h0);
+  model_close();
+  check_ur_total(ur_before, model_before);
+endtask
+
 // ============================================================================
 // Dispatch
 // ============================================================================
@@ -1302,6 +1331,7 @@ task automatic gsw_run_config_test(input string name, output bit found);
     "cfg_device_number":  `GSW_TEST(test_cfg_device_number())
     "cfg_absent_ur_log":  `GSW_TEST(test_cfg_absent_ur_log())
     "cfg_type0_bus":      `GSW_TEST(test_cfg_type0_bus())
+    "cfg_bus_unclaimed":  `GSW_TEST(test_cfg_bus_unclaimed())
     default:              found = 1'b0;
   endcase
 endtask
