@@ -137,6 +137,7 @@ module gsw_cfg_engine
   logic is_msg;
   logic is_cfg;
   logic is_cfg0;
+  logic is_cfg1;
   logic is_write;
   logic is_poisoned;
   logic from_upstream;
@@ -147,7 +148,8 @@ module gsw_cfg_engine
   assign is_completion = s1_desc_q.cls == CLASS_CPL;
   assign is_msg        = type_is_msg(dw0.tlp_type);
   assign is_cfg0       = dw0.tlp_type == TYPE_CFG0;
-  assign is_cfg        = is_cfg0 || dw0.tlp_type == TYPE_CFG1;
+  assign is_cfg1       = dw0.tlp_type == TYPE_CFG1;
+  assign is_cfg        = is_cfg0 || is_cfg1;
   assign is_write      = fmt_has_data(dw0.fmt);
   assign is_poisoned   = dw0.ep || s1_desc_q.poisoned;
   assign from_upstream = s1_src_q == port_id_t'(UPSTREAM_PORT);
@@ -162,15 +164,17 @@ module gsw_cfg_engine
   logic       cfg_hit;
   port_id_t   target;
 
+  // The internal bus is claimed on the same terms as routing uses, so that a
+  // request that routing logged as unsupported is never served here.
   assign internal_bus       = route_i[UPSTREAM_PORT].sec_bus;
-  assign internal_bus_valid = route_i[UPSTREAM_PORT].sec_bus != route_i[UPSTREAM_PORT].pri_bus;
+  assign internal_bus_valid = route_i[UPSTREAM_PORT].sec_bus > route_i[UPSTREAM_PORT].pri_bus;
   assign on_internal_bus    = internal_bus_valid && cfg_dw2.bus == internal_bus;
 
   // A poisoned configuration write is not applied and completes with UR
   assign cfg_access   = is_request && is_cfg && from_upstream && !s1_desc_q.acs_abort
                         && cfg_dw2.function_num == 3'd0 && !(is_write && is_poisoned);
-  assign hit_upstream = cfg_access && is_cfg0 && !on_internal_bus;
-  assign hit_internal = cfg_access && on_internal_bus
+  assign hit_upstream = cfg_access && is_cfg0;
+  assign hit_internal = cfg_access && is_cfg1 && on_internal_bus
                         && cfg_dw2.device < 5'(NUM_INTERNAL_DEVICES);
   assign cfg_hit      = hit_upstream || hit_internal;
   assign target       = hit_upstream ? port_id_t'(UPSTREAM_PORT) : port_id_t'(cfg_dw2.device + 5'd1);
@@ -348,6 +352,7 @@ module gsw_cfg_engine
   assign completer_id = bridge_id(cfg_hit ? target : s1_src_q,
                                   route_i[UPSTREAM_PORT].pri_bus, internal_bus);
   assign with_data    = cfg_hit && !is_write;
+
 
   tlp_desc_t cpl_desc;
 
