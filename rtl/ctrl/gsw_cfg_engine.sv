@@ -353,6 +353,10 @@ module gsw_cfg_engine
                                   route_i[UPSTREAM_PORT].pri_bus, internal_bus);
   assign with_data    = cfg_hit && !is_write;
 
+  // VC of the TC at the port of the request
+  logic cpl_vc1;
+
+  assign cpl_vc1 = route_i[s1_src_q].vc1_enable && route_i[s1_src_q].vc1_tc_map[dw0.tc];
 
   tlp_desc_t cpl_desc;
 
@@ -388,6 +392,7 @@ module gsw_cfg_engine
     cpl_desc.dws[2]       = cpl_dw2;
     cpl_desc.dws[3]       = with_data ? swap_bytes(cfg_rd_data_i[target]) : '0;
     cpl_desc.dest         = dest_id_t'(s1_src_q);
+    cpl_desc.egr_vc       = vc_id_t'(cpl_vc1);
     cpl_desc.cls          = CLASS_CPL;
     cpl_desc.pay_dw       = pay_dw_t'(with_data);
     cpl_desc.data_credits = tlp_credit_t'(with_data);
