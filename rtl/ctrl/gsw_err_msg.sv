@@ -25,7 +25,7 @@ module gsw_err_msg
   output msg_req_t                      req_o,
   input  logic                          ready_i,
 
-  // A received message dropped for a clear SERR# Enable
+  // A received message dropped for a clear SERR# Enable or a full queue
   output logic                          fwd_drop_o
 );
 
@@ -82,7 +82,9 @@ module gsw_err_msg
   assign rx_valid    = rx_msg_i.valid && rx_msg_i.src != port_id_t'(UPSTREAM_PORT)
                        && rx_msg_i.severity != err_sev_e'(2'd3)
                        && !msg_trigger_i[rx_msg_i.src];
-  assign fwd_allowed = ctl_i[rx_msg_i.src].bctl_serr && !fwd_full;
+  // A message from below port p crosses bridge p and then bridge 0
+  assign fwd_allowed = ctl_i[rx_msg_i.src].bctl_serr && ctl_i[UPSTREAM_PORT].bctl_serr
+                       && !fwd_full;
   assign fwd_push    = rx_valid && fwd_allowed;
   assign fwd_drop_o  = rx_valid && !fwd_allowed;
   assign fwd_entry   = '{severity: rx_msg_i.severity, requester_id: rx_msg_i.requester_id};
