@@ -278,8 +278,30 @@ module gsw_tlp_gen
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The scheduler may pop a TLP that it issued before it saw the flush, once
+  // the flush already hides the entry. Such a pop is ignored. It can come only
+  // during that flush, and only once for the entry that was presented.
+  logic [NUM_PORTS-1:0] presented_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      presented_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        presented_q[p] <= (int_tx_o[p].valid || (presented_q[p] && flush_q[p]))
+                          && !int_tx_pop_i[p];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pop_check
+    `GSW_ASSERT(pop_when_valid, int_tx_pop_i[p] |->
+                int_tx_o[p].valid || (flush_q[p] && presented_q[p]))
+  end
+`endif
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx_check
-    `GSW_ASSERT(pop_when_valid, !int_tx_pop_i[p] || int_tx_o[p].valid)
     `GSW_ASSERT(tx_hold, int_tx_o[p].valid && !int_tx_pop_i[p] |=>
                 flush_q[p] || (int_tx_o[p].valid && $stable(int_tx_o[p].desc)
                                && $stable(int_tx_o[p].barrier_valid)
