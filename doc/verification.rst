@@ -449,7 +449,8 @@ aer_classes                Every AER error class injected once at its port, with
                            first error pointer and header log
 aer_back_to_back           Two errors of a class while the first is unread
 err_messages               ERR messages under every combination of the reporting enables, and
-                           messages from below with Bridge Control SERR# Enable clear and set
+                           messages from below with Bridge Control SERR# Enable clear, then set in
+                           their bridge and bridge 0
 dpc_contain                DPC by each cause with traffic in flight to and from the port, UR and
                            CA completions of flushed requests, release and relink
 random_mix_err             Random traffic with error injection and DPC events
@@ -468,6 +469,10 @@ empty_port_stream          One-DW writes stream to ports 5 and 4 while each is c
                            released, and later loses LinkUp. The release and the end of the wait
                            after the fall are held to the bound of :doc:`interface` 3.7 for the
                            old writes still held
+err_serr_both              ERR_COR, ERR_NONFATAL and ERR_FATAL from ports 2 and 6 with DPC off, under
+                           the four settings of Bridge Control SERR# Enable of their bridge and
+                           bridge 0. Forwarded only with both set, otherwise counted in
+                           INT_ERR_FWD_DROP
 ========================== ===========================================================================
 
 5.2.8 Interrupts, Hot-Plug and Messages

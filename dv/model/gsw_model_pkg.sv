@@ -1020,7 +1020,8 @@ package gsw_model_pkg;
         dpc_trigger(src, (code == MSG_ERR_FATAL) ? 2'b10 : 2'b01, tlp.requester_id());
         return;
       end
-      if (bridges[src].bridge_serr_enable()) begin
+      // The message crosses bridge p and then bridge 0
+      if (bridges[src].bridge_serr_enable() && bridges[UPSTREAM_PORT].bridge_serr_enable()) begin
         forwarded          = error_message(tlp.requester_id(), code);
         forwarded.optional = triggering && just_triggered(src);
         messages.push_back(forwarded);

@@ -158,17 +158,22 @@ task automatic wait_until_tx_busy(input int port, input int unsigned timeout);
   tb_error($sformatf("port %0d never started a TLP", port));
 endtask
 
-// ERR messages with a bridge's own requester ID that left port 0 from a point of its log on
-function automatic int err_messages_since(input int first, input int bridge, input bit [7:0] code);
+// ERR messages with one requester ID that left port 0 from a point of its log on
+function automatic int messages_since(input int first, input bit [15:0] requester,
+                                      input bit [7:0] code);
   int count;
   count = 0;
   for (int index = first; index < model_env.egress_log[0].size(); index++) begin
     if (model_env.egress_log[0][index].is_msg() && model_env.egress_log[0][index].msg_code() == code &&
-        model_env.egress_log[0][index].requester_id() == bridge_id(bridge)) begin
+        model_env.egress_log[0][index].requester_id() == requester) begin
       count++;
     end
   end
   return count;
+endfunction
+
+function automatic int err_messages_since(input int first, input int bridge, input bit [7:0] code);
+  return messages_since(first, bridge_id(bridge), code);
 endfunction
 
 // ERR_COR, ERR_NONFATAL and ERR_FATAL of a bridge, each within its bounds
@@ -336,7 +341,8 @@ task automatic test_err_messages();
   end
   model_close();
 
-  // Messages from below: dropped while SERR# Enable of the bridge is clear, then forwarded
+  // Messages from below: dropped while SERR# Enable is clear, then forwarded with it set in
+  // bridge 5 and bridge 0
   set_reporting(0, 4'h0, 1'b0);
   set_reporting(2, 4'h0, 1'b0);
   partners[5].send(err_message(5, gsw_model_pkg::MSG_ERR_COR));
@@ -344,11 +350,64 @@ task automatic test_err_messages();
   partners[5].send(err_message(5, gsw_model_pkg::MSG_ERR_FATAL));
   settle_errors();
   set_bridge_serr(5, 1'b1);
+  set_bridge_serr(0, 1'b1);
   partners[5].send(err_message(5, gsw_model_pkg::MSG_ERR_COR));
   partners[5].send(err_message(5, gsw_model_pkg::MSG_ERR_NONFATAL));
   partners[5].send(err_message(5, gsw_model_pkg::MSG_ERR_FATAL));
   model_close();
   check_err_counter(AXI_INT_FWD_DROP, model_env.model.err_fwd_drops, "INT_ERR_FWD_DROP");
+endtask
+
+// ============================================================================
+// SERR# Enable of both bridges
+// ============================================================================
+// Each message from below port p is forwarded only with SERR# Enable set in
+// bridge p and bridge 0, and is otherwise dropped and counted
+task automatic test_err_serr_both();
+  bit [7:0]  codes[3] = '{gsw_model_pkg::MSG_ERR_COR, gsw_model_pkg::MSG_ERR_NONFATAL,
+                          gsw_model_pkg::MSG_ERR_FATAL};
+  int        ports[2] = '{2, 6};
+  bit [31:0] drops_before;
+  int        drops_expected;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  axi_read(AXI_INT_FWD_DROP, drops_before);
+  drops_expected = 0;
+
+  for (int combo = 0; combo < 8; combo++) begin
+    int  port;
+    bit  forward;
+    int  mark;
+    port    = ports[combo[2]];
+    forward = combo[0] && combo[1];
+    set_bridge_serr(port, combo[0]);
+    set_bridge_serr(0, combo[1]);
+    mark = model_env.egress_log[0].size();
+    foreach (codes[index]) begin
+      partners[port].send(err_message(port, codes[index]));
+    end
+    settle_errors();
+
+    foreach (codes[index]) begin
+      int seen;
+      seen = messages_since(mark, source_rid(port), codes[index]);
+      if (seen != int'(forward)) begin
+        tb_error($sformatf("port %0d, SERR# Enable %0d at bridge %0d and %0d at bridge 0: message %02h forwarded %0d times, expected %0d",
+                           port, combo[0], port, combo[1], codes[index], seen, forward));
+      end
+    end
+    if (!forward) drops_expected += 3;
+  end
+  model_close();
+
+  if (model_env.model.err_fwd_drops != drops_expected) begin
+    tb_error($sformatf("the model counted %0d dropped messages, expected %0d",
+                       model_env.model.err_fwd_drops, drops_expected));
+  end
+  check_counter(AXI_INT_FWD_DROP, drops_before, drops_expected, "INT_ERR_FWD_DROP");
+  for (int bridge = 0; bridge < NUM_PORTS; bridge++) check_err_regs(bridge);
 endtask
 
 // ============================================================================
@@ -686,6 +745,7 @@ task automatic test_err_fwd_full();
   auto_complete_all(1'b1);
   keep_received(1'b0);
   set_bridge_serr(3, 1'b1);
+  set_bridge_serr(0, 1'b1);
   upstream_posted_exhaust();
   axi_read(AXI_INT_FWD_DROP, drops_before);
   mark = model_env.egress_log[0].size();
@@ -1033,6 +1093,7 @@ task automatic gsw_run_err_test(input string name, output bit found);
     "err_fwd_full":      `GSW_TEST(test_err_fwd_full())
     "dpc_release_wait":  `GSW_TEST(test_dpc_release_wait())
     "empty_port_stream": `GSW_TEST(test_empty_port_stream())
+    "err_serr_both":     `GSW_TEST(test_err_serr_both())
     default:             found = 1'b0;
   endcase
 endtask
