@@ -198,6 +198,12 @@ config_write_beats         Configuration writes that grow the window of bridge 3
                            The sweep must reach first beats 0, 15 and 16 cycles and a last beat 0
                            cycles after the write's beat, and a TLP whose first beat comes less
                            than 16 and whose last beat 16 or more cycles after it
+cpl_vc1_credit             TC1 on VC1 at ports 0 and 3, whose partners advertise one VC1 completion
+                           header credit and hold every credit they free. TC0 and TC1 reads that the
+                           switch completes (UR from port 0 and from below, CA for source validation,
+                           CA for reads routed to a contained port from both sides). A TC1
+                           completion beyond the VC1 limit must wait for a returned credit, and the
+                           TC0 completions sent between them must leave
 ========================== ===========================================================================
 
 5.2.2 Credits and Flow Control

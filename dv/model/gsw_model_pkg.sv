@@ -2557,7 +2557,7 @@ package gsw_model_pkg;
     function void expect_switch_tlp(int port, gsw_ref_tlp cpl, bit optional);
       cpl.src       = SRC_INTERNAL;
       cpl.serial    = serial++;
-      cpl.egress_vc = 0;
+      cpl.egress_vc = model.egress_vc(port, cpl.tc());
       cpl.optional  = optional;
       if (!model.port_active[port]) begin
         cpl.optional = 1'b1;

@@ -1058,6 +1058,135 @@ task automatic test_config_write_beats();
 endtask
 
 // ============================================================================
+// Switch completions on VC1
+// ============================================================================
+localparam bit [7:0] CPL_VC1_TCS   = 8'h02;
+localparam int       CPL_VC1_WAIT  = 1500;
+localparam int       CPL_VC1_PORT  = 3;
+localparam int       CPL_VC1_SHUT  = 5;
+
+// TC1 on VC1 at a port. The partner advertises one VC1 completion header
+// credit and keeps every credit that it frees until the test returns it.
+task automatic map_tc1_vc1(input int port);
+  partners[port].set_credits(1, CLASS_CPL, 1, 0);
+  partners[port].withhold[1][int'(CLASS_CPL)] = 1'b1;
+  host_cfg_write(port, CFG_VC0_CTRL, {24'h0, ~CPL_VC1_TCS});
+  host_cfg_write(port, CFG_VC1_CTRL, {1'b1, 23'h0, CPL_VC1_TCS});
+  partners[port].vc1_tc_mask = CPL_VC1_TCS;
+  partners[port].vc1_enable  = 1'b1;
+endtask
+
+function automatic int completions_with_tc(input int port, input int first, input int tc);
+  int count;
+  count = 0;
+  for (int index = first; index < model_env.egress_log[port].size(); index++) begin
+    if (model_env.egress_log[port][index].is_cpl() && model_env.egress_log[port][index].tc() == tc) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+task automatic expect_tc_completions(input int port, input int first, input int tc0, input int tc1,
+                                     input string step);
+  int seen_tc0;
+  int seen_tc1;
+  wait_cycles(CPL_VC1_WAIT);
+  seen_tc0 = completions_with_tc(port, first, 0);
+  seen_tc1 = completions_with_tc(port, first, 1);
+  $display("NOTE  port %0d, %s: %0d TC0 and %0d TC1 completions", port, step, seen_tc0, seen_tc1);
+  if (seen_tc0 != tc0 || seen_tc1 != tc1) begin
+    tb_error($sformatf("port %0d, %s: %0d TC0 and %0d TC1 completions, expected %0d and %0d", port,
+                       step, seen_tc0, seen_tc1, tc0, tc1));
+  end
+endtask
+
+// Three TC1 completions against one VC1 credit: one leaves, and each of the
+// others waits for a credit that the partner returns
+task automatic drain_vc1_credits(input int port, input int first, input int tc0, input string step);
+  expect_tc_completions(port, first, tc0, 1, {step, ", credits held"});
+  partners[port].release_held(1, CLASS_CPL);
+  expect_tc_completions(port, first, tc0, 2, {step, ", one credit returned"});
+  partners[port].withhold[1][int'(CLASS_CPL)] = 1'b0;
+  partners[port].release_held(1, CLASS_CPL);
+  expect_tc_completions(port, first, tc0, 3, {step, ", credits returned"});
+  partners[port].withhold[1][int'(CLASS_CPL)] = 1'b1;
+endtask
+
+// TC0 and TC1 requests in the order TC0, TC1, TC0, TC1, TC1, so that no TC0
+// completion queues behind a TC1 completion that waits for credits
+task automatic send_tc_mix(input int port, input gsw_tlp requests[5]);
+  foreach (requests[index]) begin
+    requests[index].hdr[0][22:20] = (index == 0 || index == 2) ? 3'd0 : 3'd1;
+    partners[port].send(requests[index]);
+  end
+endtask
+
+task automatic test_cpl_vc1_credit();
+  bit     ok;
+  int     mark;
+  gsw_tlp requests[5];
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  map_tc1_vc1(0);
+  map_tc1_vc1(CPL_VC1_PORT);
+  wait_links_active(8'(1 | (1 << CPL_VC1_PORT)), 20000, ok);
+
+  // Port 0: UR for reads that no window claims
+  mark = model_env.egress_log[0].size();
+  foreach (requests[index]) begin
+    requests[index] = tlp_mem_read(UNCLAIMED_MEMORY + 64'(index * 64), 1, HOST_RID, next_tag(0));
+  end
+  send_tc_mix(0, requests);
+  drain_vc1_credits(0, mark, 2, "UR from port 0");
+
+  // Port p: UR for its own window, CA for a source validation failure
+  set_acs(CPL_VC1_PORT, 5'b00001);
+  mark = model_env.egress_log[CPL_VC1_PORT].size();
+  requests[0] = make_read(CPL_VC1_PORT, CPL_VC1_PORT, 1);
+  requests[1] = make_read(CPL_VC1_PORT, CPL_VC1_PORT, 1);
+  requests[2] = make_read(CPL_VC1_PORT, CPL_VC1_PORT, 2);
+  requests[3] = make_read(CPL_VC1_PORT, 0, 1);
+  requests[3].hdr[1][31:24] = FOREIGN_BUS;
+  requests[4] = make_read(CPL_VC1_PORT, CPL_VC1_PORT, 1);
+  send_tc_mix(CPL_VC1_PORT, requests);
+  drain_vc1_credits(CPL_VC1_PORT, mark, 2, "UR and CA from below");
+  set_acs(CPL_VC1_PORT, 5'b00000);
+
+  // Flushed requests: a contained port with DPC Completion Control set
+  set_dpc(CPL_VC1_SHUT, 2'b01, 1'b1);
+  partners[CPL_VC1_SHUT].send(bad_length_write(CPL_VC1_SHUT, 0));
+  settle_errors();
+  if (!model_env.model.contained[CPL_VC1_SHUT]) begin
+    tb_error($sformatf("port %0d: the model saw no containment", CPL_VC1_SHUT));
+  end
+  mark = model_env.egress_log[0].size();
+  foreach (requests[index]) requests[index] = make_read(0, CPL_VC1_SHUT, 1);
+  send_tc_mix(0, requests);
+  drain_vc1_credits(0, mark, 2, "flushed from port 0");
+  mark = model_env.egress_log[CPL_VC1_PORT].size();
+  foreach (requests[index]) requests[index] = make_read(CPL_VC1_PORT, CPL_VC1_SHUT, 1);
+  send_tc_mix(CPL_VC1_PORT, requests);
+  drain_vc1_credits(CPL_VC1_PORT, mark, 2, "flushed from below");
+
+  // Release, then traffic on VC1 again
+  release_dpc(CPL_VC1_SHUT);
+  wait_links_active(8'(1 << CPL_VC1_SHUT), 20000, ok);
+  for (int port = 0; port < NUM_PORTS; port++) partners[port].withhold[1][int'(CLASS_CPL)] = 1'b0;
+  partners[0].release_held(1, CLASS_CPL);
+  partners[CPL_VC1_PORT].release_held(1, CLASS_CPL);
+  partners[0].send(make_read(0, CPL_VC1_PORT, 4, 1));
+  partners[CPL_VC1_PORT].send(make_read(CPL_VC1_PORT, 0, 4, 1));
+  model_close();
+  check_err_regs(0);
+  check_err_regs(CPL_VC1_PORT);
+  check_err_counter(AXI_INT_CA_CPL, delivered_with_status(STATUS_CA), "INT_CA_CPL");
+  check_err_counter(AXI_INT_UR_CPL, delivered_with_status(STATUS_UR), "INT_UR_CPL");
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_config_test(input string name, output bit found);
@@ -1081,6 +1210,7 @@ task automatic gsw_run_config_test(input string name, output bit found);
     "acs_redirect_both":  `GSW_TEST(test_acs_redirect_both())
     "axi_stall":          `GSW_TEST(test_axi_stall())
     "config_write_beats": `GSW_TEST(test_config_write_beats())
+    "cpl_vc1_credit":     `GSW_TEST(test_cpl_vc1_credit())
     default:              found = 1'b0;
   endcase
 endtask
