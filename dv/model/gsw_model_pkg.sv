@@ -1024,7 +1024,8 @@ package gsw_model_pkg;
         dpc_trigger(src, (code == MSG_ERR_FATAL) ? 2'b10 : 2'b01, tlp.requester_id());
         return;
       end
-      if (bridges[src].bridge_serr_enable()) begin
+      // The message crosses bridge p and then bridge 0
+      if (bridges[src].bridge_serr_enable() && bridges[UPSTREAM_PORT].bridge_serr_enable()) begin
         forwarded          = error_message(tlp.requester_id(), code);
         forwarded.optional = triggering && just_triggered(src);
         messages.push_back(forwarded);
@@ -2570,7 +2571,7 @@ package gsw_model_pkg;
     function void expect_switch_tlp(int port, gsw_ref_tlp cpl, bit optional);
       cpl.src       = SRC_INTERNAL;
       cpl.serial    = serial++;
-      cpl.egress_vc = 0;
+      cpl.egress_vc = model.egress_vc(port, cpl.tc());
       cpl.optional  = optional;
       if (!model.port_active[port]) begin
         cpl.optional = 1'b1;
