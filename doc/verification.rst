@@ -33,7 +33,9 @@ PHY model                  Paces receive beats at the x4 Gen4 rate (0.547 beats 
                            cycle of LinkUp low
 Link partner               Own data link layer (sequence numbers, LCRC, replay, Ack and Nak),
                            FC init, finite, infinite or worked-example credits, a transmit
-                           credit gate and UpdateFC back to the switch
+                           credit gate and UpdateFC back to the switch. A TLP is charged on
+                           the header behind any prefix and on its Length field, whatever
+                           payload it carries
 AXI4-Lite model            Reads and writes with optional valid and ready delays
 Reference model            Bridge registers as software programs them, routing, Type 1 to
                            Type 0 conversion, TC to VC, malformed and Unsupported Request

@@ -32,6 +32,8 @@ class gsw_credit_release;
 endclass
 
 class gsw_partner;
+  localparam bit [2:0] FMT_PREFIX = 3'b100;
+
   int port;
 
   // ==========================================================================
@@ -248,7 +250,31 @@ class gsw_partner;
   endfunction
 
   function int vc_of(gsw_tlp tlp);
-    return vc1_tc_mask[tlp.tc()] ? 1 : 0;
+    return vc1_tc_mask[charged_dw0(tlp)[22:20]] ? 1 : 0;
+  endfunction
+
+  // A TLP is charged on the first DW behind any prefix, with data credits
+  // from its Length field whatever payload the frame carries
+  function bit [31:0] charged_dw0(gsw_tlp tlp);
+    foreach (tlp.hdr[index]) begin
+      if (tlp.hdr[index][31:29] != FMT_PREFIX) return tlp.hdr[index];
+    end
+    return tlp.hdr[0];
+  endfunction
+
+  function int charged_class(gsw_tlp tlp);
+    bit [31:0] dw0;
+    dw0 = charged_dw0(tlp);
+    if (dw0[28:24] == TYPE_CPL || dw0[28:24] == TYPE_CPLLK) return int'(CLASS_CPL);
+    if (dw0[28:27] == 2'b10 || (dw0[28:24] == TYPE_MRD && dw0[30])) return int'(CLASS_P);
+    return int'(CLASS_NP);
+  endfunction
+
+  function int charged_data(gsw_tlp tlp);
+    bit [31:0] dw0;
+    dw0 = charged_dw0(tlp);
+    if (!dw0[30]) return 0;
+    return ((dw0[9:0] == 0) ? 1024 + 3 : int'(dw0[9:0]) + 3) / 4;
   endfunction
 
   // ==========================================================================
@@ -755,8 +781,8 @@ class gsw_partner;
     if (((next_tx_seq - 1 - ackd_seq) & 'hFFF) >= 2047) return;
     tlp  = tx_q[0];
     vc   = vc_of(tlp);
-    cls  = int'(tlp.tclass());
-    data = tlp.data_credits();
+    cls  = charged_class(tlp);
+    data = charged_data(tlp);
     if (phase[vc] != FC_DONE) return;
     if (!credits_ok(vc, cls, data) && !tlp.tx_ignore_credits) begin
       stall_cycles[vc][cls]++;
