@@ -299,6 +299,197 @@ task automatic test_credit_example_sources();
 endtask
 
 // ============================================================================
+// Credits of discarded TLPs
+// ============================================================================
+// The room a partner sees, (CL - CC) mod 2^w, must never exceed the switch's
+// initial advertisement, because every credit returned was consumed first.
+bit discard_watch;
+bit discard_over[NUM_PORTS][2][3];
+
+function automatic int offered_hdr(input int port, input int vc, input int cls);
+  return (partners[port].cl_hdr[vc][cls] - partners[port].cc_hdr[vc][cls]) & 'hFF;
+endfunction
+
+function automatic int offered_data(input int port, input int vc, input int cls);
+  return (partners[port].cl_data[vc][cls] - partners[port].cc_data[vc][cls]) & 'hFFF;
+endfunction
+
+always @(posedge clk) begin
+  if (discard_watch) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int vc = 0; vc < 2; vc++) begin
+        if (partners[port].phase[vc] != FC_DONE) continue;
+        for (int cls = 0; cls < 3; cls++) begin
+          bit over;
+          over = (!partners[port].inf_hdr[vc][cls] &&
+                  offered_hdr(port, vc, cls) > partners[port].init_hdr[vc][cls]) ||
+                 (!partners[port].inf_data[vc][cls] &&
+                  offered_data(port, vc, cls) > partners[port].init_data[vc][cls]);
+          if (over && !discard_over[port][vc][cls]) begin
+            tb_error($sformatf("port %0d VC%0d class %0d: %0d header and %0d data credits offered, beyond the initial %0d and %0d",
+                               port, vc, cls, offered_hdr(port, vc, cls), offered_data(port, vc, cls),
+                               partners[port].init_hdr[vc][cls], partners[port].init_data[vc][cls]));
+          end
+          discard_over[port][vc][cls] = over;
+        end
+      end
+    end
+  end
+end
+
+// Once idle, the switch offers port 0 exactly its initial advertisement
+// again. Each step is compared with the room seen after the step before, so
+// that credits lost or gained earlier are not charged to it again.
+int discard_hdr_seen[2][3];
+int discard_data_seen[2][3];
+
+function automatic bit offered_as_seen();
+  for (int vc = 0; vc < 2; vc++) begin
+    if (partners[0].phase[vc] != FC_DONE) continue;
+    for (int cls = 0; cls < 3; cls++) begin
+      if ((!partners[0].inf_hdr[vc][cls] && offered_hdr(0, vc, cls) != discard_hdr_seen[vc][cls]) ||
+          (!partners[0].inf_data[vc][cls] && offered_data(0, vc, cls) != discard_data_seen[vc][cls])) begin
+        return 1'b0;
+      end
+    end
+  end
+  return 1'b1;
+endfunction
+
+task automatic check_offered_again(input string step);
+  /*verilator no_inline_task*/
+  bit exact;
+  settle(40000);
+  if (!partners_quiet()) begin
+    tb_error($sformatf("after %s: port 0 still holds %0d TLPs unsent", step, partners[0].tx_q.size()));
+    partners[0].tx_q.delete();
+    settle(40000);
+  end
+
+  // Returned credits follow within a few UpdateFC periods
+  exact = 1'b0;
+  for (int waited = 0; waited < 2000 && !exact; waited++) begin
+    @(posedge clk);
+    exact = offered_as_seen();
+  end
+
+  for (int vc = 0; vc < 2; vc++) begin
+    if (partners[0].phase[vc] != FC_DONE) continue;
+    for (int cls = 0; cls < 3; cls++) begin
+      $display("NOTE  after %s: port 0 VC%0d class %0d offers %0d/%0d header and %0d/%0d data credits",
+               step, vc, cls, offered_hdr(0, vc, cls), partners[0].init_hdr[vc][cls],
+               offered_data(0, vc, cls), partners[0].init_data[vc][cls]);
+      discard_hdr_seen[vc][cls]  = offered_hdr(0, vc, cls);
+      discard_data_seen[vc][cls] = offered_data(0, vc, cls);
+    end
+  end
+  if (!exact) begin
+    tb_error($sformatf("after %s: the credits port 0 offers changed, so they are not its initial advertisement",
+                       step));
+  end
+endtask
+
+// TLPs of one class from port 0 leave its partner within the bound
+task automatic check_class_flows(input tlp_class_e cls, input int tc, input string step);
+  /*verilator no_inline_task*/
+  for (int count = 0; count < 6; count++) begin
+    case (cls)
+      CLASS_P:   partners[0].send(make_write(0, 2, 128, tc));
+      CLASS_NP:  partners[0].send(make_read(0, 2, 16, tc));
+      default:   partners[2].send(make_read(2, 0, 64, tc));
+    endcase
+  end
+  for (int waited = 0; waited < 20000 && !partners_quiet(); waited++) @(posedge clk);
+  if (!partners_quiet()) begin
+    tb_error($sformatf("after %s: %s traffic stalled with %0d TLPs unsent at port 0", step,
+                       cls.name(), partners[0].tx_q.size()));
+  end
+  check_offered_again({step, " and traffic"});
+endtask
+
+// A prefix DW 90000000 ahead of a 3-DW header and its payload
+function automatic gsw_tlp prefixed(input tlp_class_e cls, input int tc);
+  dw_q_t header;
+  dw_q_t data;
+  header.push_back(32'h9000_0000);
+  case (cls)
+    CLASS_P: begin
+      header.push_back({FMT_3DW_DATA, TYPE_MRD, 1'b0, 3'(tc), 20'h0_0002});
+      header.push_back({HOST_RID, next_tag(0), 8'hFF});
+      data.push_back(port_window(2));
+      data.push_back(32'hA5A5_0001);
+      data.push_back(32'hA5A5_0002);
+    end
+    CLASS_NP: begin
+      header.push_back({FMT_3DW, TYPE_MRD, 1'b0, 3'(tc), 20'h0_0001});
+      header.push_back({HOST_RID, next_tag(0), 8'h0F});
+      data.push_back(port_window(2));
+    end
+    default: begin
+      header.push_back({FMT_3DW_DATA, TYPE_CPL, 1'b0, 3'(tc), 20'h0_0001});
+      header.push_back({HOST_RID, 16'h0004});
+      data.push_back({source_rid(2), 8'h00, 8'h00});
+      data.push_back(32'hC0C0_0001);
+    end
+  endcase
+  return tlp_raw(header, data);
+endfunction
+
+// Port 0 receives malformed TLPs on VC0 and, with TC7 on VC1, prefixed ones.
+// After each, the credits its Length field or the TLP behind the prefix
+// consumed must all come back, and traffic of that class must still flow.
+task automatic test_discard_credits();
+  gsw_tlp tlp;
+
+  discard_watch = 1'b1;
+  bring_up(8'b0000_0101);
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  for (int vc = 0; vc < 2; vc++) begin
+    discard_hdr_seen[vc]  = partners[0].init_hdr[vc];
+    discard_data_seen[vc] = partners[0].init_data[vc];
+  end
+  check_offered_again("bring-up");
+
+  // Length 129 with its 129 DWs, over the maximum payload
+  partners[0].send(make_write(0, 2, 129));
+  check_offered_again("Length 129 with 129 DWs");
+  check_class_flows(CLASS_P, 0, "Length 129 with 129 DWs");
+
+  // Length 0 (1,024 DWs) with 8 DWs, once and then three in a row
+  tlp = make_write(0, 2, 8);
+  tlp.hdr[0][9:0] = 10'd0;
+  partners[0].send(tlp);
+  check_offered_again("Length 0 with 8 DWs");
+  for (int count = 0; count < 3; count++) begin
+    tlp = make_write(0, 2, 8);
+    tlp.hdr[0][9:0] = 10'd0;
+    partners[0].send(tlp);
+  end
+  check_class_flows(CLASS_P, 0, "three of Length 0 with 8 DWs");
+
+  // Prefixed write, read and completion on VC0, then on VC1
+  for (int tc = 0; tc <= 7; tc += 7) begin
+    partners[0].send(prefixed(CLASS_P, tc));
+    check_class_flows(CLASS_P, tc, $sformatf("a prefixed write on TC%0d", tc));
+    partners[0].send(prefixed(CLASS_NP, tc));
+    check_class_flows(CLASS_NP, tc, $sformatf("a prefixed read on TC%0d", tc));
+    partners[0].send(prefixed(CLASS_CPL, tc));
+    check_class_flows(CLASS_CPL, tc, $sformatf("a prefixed completion on TC%0d", tc));
+  end
+
+  // Length 9 with 8 DWs on VC1
+  tlp = make_write(0, 2, 8, 7);
+  tlp.hdr[0][9:0] = 10'd9;
+  partners[0].send(tlp);
+  check_class_flows(CLASS_P, 7, "Length 9 with 8 DWs on TC7");
+
+  model_close(60000);
+  check_err_regs(0);
+  discard_watch = 1'b0;
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_credit_test(input string name, output bit found);
@@ -310,6 +501,7 @@ task automatic gsw_run_credit_test(input string name, output bit found);
     "fc_init_sets":           `GSW_TEST(test_fc_init_sets())
     "fc_init1_mismatch":      `GSW_TEST(test_fc_init1_mismatch())
     "credit_example_sources": `GSW_TEST(test_credit_example_sources())
+    "discard_credits":        `GSW_TEST(test_discard_credits())
     default:                  found = 1'b0;
   endcase
 endtask
