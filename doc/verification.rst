@@ -548,6 +548,8 @@ Test                       Stimulus and check
 throughput                 256-byte writes from every port p to port p+1 mod 8, 20,000 cycles
 latency                    Zero-load latency from the first ingress beat to the first egress beat,
                            for payloads of 4, 64, 256 and 512 bytes
+latency_digest             The same measurement for writes with a digest, which are stored and
+                           forwarded
 throughput_64b             64-byte writes from every port p to port p+1 mod 8, figure only
 lcrc_throughput            Throughput with one TLP in 1,000 given a bad LCRC on every port
 small_write_flood          One-beat writes at line rate on every port

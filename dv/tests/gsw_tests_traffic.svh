@@ -75,57 +75,69 @@ task automatic test_throughput_64b();
   model_close(60000);
 endtask
 
-task automatic test_latency();
+// Worst zero-load latency of one payload size over six port pairs, each
+// started at three points of the source link's beat pacing
+task automatic zero_load_latency(input int payload_dws, input bit digest, output longint worst);
+  int sources[6] = '{0, 0, 0, 3, 6, 2};
+  int targets[6] = '{1, 4, 7, 0, 0, 5};
+  worst = 0;
+  foreach (sources[pair]) begin
+    for (int phase = 0; phase < 3; phase++) begin
+      gsw_tlp write;
+      longint latency;
+      int     source;
+      int     target;
+      source = sources[pair];
+      target = targets[pair];
+      wait_partners_idle('1, 4000, idle_reached);
+      wait_cycles(400);
+
+      // Start phase
+      // Send a set number of cycles after a beat slot of the source link,
+      // so that each pass meets the pacing of both links at another point.
+      do @(posedge clk); while (phy_tx_ready[source] !== 1'b1);
+      wait_cycles(phase);
+
+      model_env.clear_figures();
+      model_env.measuring = 1'b1;
+      write = make_write(source, target, payload_dws);
+      if (digest) write = with_digest(write, {16'hD1D0, 8'(pair), 8'(phase)});
+      partners[source].send(write);
+      wait_delivered(target, model_env.sb.delivered[target] + 1, 2000);
+      model_env.measuring = 1'b0;
+      latency = model_env.first_tx_cycle[target] - model_env.first_rx_cycle[source];
+      if (model_env.first_tx_cycle[target] < 0 || model_env.first_rx_cycle[source] < 0) begin
+        tb_error($sformatf("no TLP seen from port %0d to port %0d", source, target));
+        latency = 1_000_000;
+      end
+      $display("NOTE  %0d bytes%s, port %0d to port %0d, phase %0d: first egress beat %0d cycles after the first ingress beat",
+               payload_dws * 4, digest ? " with digest" : "", source, target, phase, latency);
+      if (latency > worst) worst = latency;
+    end
+  end
+endtask
+
+task automatic latency_sizes(input bit digest);
   int     payload_dws[4] = '{1, 16, 64, 128};
-  int     sources[6]     = '{0, 0, 0, 3, 6, 2};
-  int     targets[6]     = '{1, 4, 7, 0, 0, 5};
+  string  kind;
   longint worst;
+  kind = digest ? "-byte payloads and a digest" : "-byte payloads";
   bring_up();
   keep_received(1'b0);
   worst = 0;
   foreach (payload_dws[size]) begin
     longint size_worst;
-    size_worst = 0;
-    foreach (sources[pair]) begin
-      for (int phase = 0; phase < 3; phase++) begin
-        longint latency;
-        int     source;
-        int     target;
-        source = sources[pair];
-        target = targets[pair];
-        wait_partners_idle('1, 4000, idle_reached);
-        wait_cycles(400);
-
-        // Start phase
-        // Send a set number of cycles after a beat slot of the source link,
-        // so that each pass meets the pacing of both links at another point.
-        do @(posedge clk); while (phy_tx_ready[source] !== 1'b1);
-        wait_cycles(phase);
-
-        model_env.clear_figures();
-        model_env.measuring = 1'b1;
-        partners[source].send(make_write(source, target, payload_dws[size]));
-        wait_delivered(target, model_env.sb.delivered[target] + 1, 2000);
-        model_env.measuring = 1'b0;
-        latency = model_env.first_tx_cycle[target] - model_env.first_rx_cycle[source];
-        if (model_env.first_tx_cycle[target] < 0 || model_env.first_rx_cycle[source] < 0) begin
-          tb_error($sformatf("no TLP seen from port %0d to port %0d", source, target));
-          latency = 1_000_000;
-        end
-        $display("NOTE  %0d bytes, port %0d to port %0d, phase %0d: first egress beat %0d cycles after the first ingress beat",
-                 payload_dws[size] * 4, source, target, phase, latency);
-        if (latency > size_worst) size_worst = latency;
-      end
-    end
-    $display("FIGURE: zero-load latency %0d cycles worst case with %0d-byte payloads (target 48)",
-             size_worst, payload_dws[size] * 4);
+    zero_load_latency(payload_dws[size], digest, size_worst);
+    $display("FIGURE: zero-load latency %0d cycles worst case with %0d%s (target 48)",
+             size_worst, payload_dws[size] * 4, kind);
     if (size_worst > 48) begin
-      tb_error($sformatf("zero-load latency %0d cycles with %0d-byte payloads, target 48",
-                         size_worst, payload_dws[size] * 4));
+      tb_error($sformatf("zero-load latency %0d cycles with %0d%s, target 48",
+                         size_worst, payload_dws[size] * 4, kind));
     end
     if (size_worst > worst) worst = size_worst;
   end
-  $display("FIGURE: zero-load latency %0d cycles worst case (target 48)", worst);
+  $display("FIGURE: zero-load latency %0d cycles worst case%s (target 48)", worst,
+           digest ? " with a digest" : "");
   model_close();
 endtask
 
@@ -307,7 +319,8 @@ task automatic gsw_run_traffic_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "throughput":        `GSW_TEST(test_throughput())
-    "latency":           `GSW_TEST(test_latency())
+    "latency":           `GSW_TEST(latency_sizes(1'b0))
+    "latency_digest":    `GSW_TEST(latency_sizes(1'b1))
     "lcrc_throughput":   `GSW_TEST(test_lcrc_throughput())
     "small_write_flood": `GSW_TEST(test_small_write_flood())
     "random_mix":        `GSW_TEST(test_random_mix())
