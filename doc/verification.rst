@@ -221,10 +221,10 @@ credit_example_sources     One-DW reads from the seven drives to a host that adv
                            non-posted header credits. Request 102 leaves and request 103 waits
                            for the UpdateFC
 discard_credits            Port 0 receives malformed writes (Length 129 with 129 DWs, Length 0 with
-                           8 DWs, Length 9 with 8 DWs on VC1) and prefixed writes, reads and
-                           completions on both VCs. Once idle, the port offers exactly its initial
-                           advertisement of every type and VC, never more at any cycle, and traffic
-                           of the type still flows
+                           8 DWs, Length 9 with 8 DWs on VC1), a read with a DW of payload and
+                           prefixed writes, reads and completions on both VCs. Once idle, the port
+                           offers exactly its initial advertisement of every type and VC, never
+                           more at any cycle, and traffic of the type still flows
 ========================== ===========================================================================
 
 5.2.3 Data Link Layer and Replay

@@ -468,6 +468,12 @@ task automatic test_discard_credits();
   end
   check_class_flows(CLASS_P, 0, "three of Length 0 with 8 DWs");
 
+  // A read with a DW of payload, which its header charges no data credit
+  tlp = make_read(0, 2, 4);
+  tlp.payload.push_back(32'h0BAD_0BAD);
+  partners[0].send(tlp);
+  check_class_flows(CLASS_NP, 0, "a read with one DW of payload");
+
   // Prefixed write, read and completion on VC0, then on VC1
   for (int tc = 0; tc <= 7; tc += 7) begin
     partners[0].send(prefixed(CLASS_P, tc));
