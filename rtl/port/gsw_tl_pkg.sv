@@ -25,6 +25,8 @@ package gsw_tl_pkg;
     route_kind_e kind;
     logic [63:0] addr;
     logic [7:0]  bus;
+    logic [4:0]  device_num;
+    logic [2:0]  function_num;
     logic [7:0]  source_bus;
     logic        memory;
     logic        completion;

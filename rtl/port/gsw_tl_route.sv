@@ -49,6 +49,9 @@ module gsw_tl_route
   logic [NUM_PORTS-1:0] tc_vc1;
   logic [NUM_PORTS-1:0] tc_mapped;
   logic                 source_ok;
+  logic                 device_zero;
+  logic                 internal_device;
+  logic                 function_zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,6 +79,12 @@ module gsw_tl_route
     end
     source_ok = req_q.source_bus >= route_i[PORT_ID].sec_bus
              && req_q.source_bus <= route_i[PORT_ID].sub_bus;
+
+    // Configuration device and function, for the bridges on the internal bus
+    // and for device 0 below a bridge without ARI forwarding
+    device_zero     = req_q.device_num == '0;
+    internal_device = req_q.device_num < 5'(NUM_DS_PORTS);
+    function_zero   = req_q.function_num == '0;
   end
 
   // ==========================================================================
@@ -108,6 +117,9 @@ module gsw_tl_route
   logic [NUM_PORTS-1:0] tc_vc1_q;
   logic [NUM_PORTS-1:0] tc_mapped_q;
   logic                 source_ok_q;
+  logic                 device_zero_q;
+  logic                 internal_device_q;
+  logic                 function_zero_q;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -124,33 +136,39 @@ module gsw_tl_route
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= 1'b0;
-      kind_q       <= ROUTE_UNSUPP;
-      memory_q     <= 1'b0;
-      completion_q <= 1'b0;
-      translated_q <= 1'b0;
-      relaxed_q    <= 1'b0;
-      win_q        <= '0;
-      bus_hit_q    <= '0;
-      sec_hit_q    <= '0;
-      tc_vc1_q     <= '0;
-      tc_mapped_q  <= '0;
-      source_ok_q  <= 1'b0;
-      enables_q    <= '0;
+      valid_q           <= 1'b0;
+      kind_q            <= ROUTE_UNSUPP;
+      memory_q          <= 1'b0;
+      completion_q      <= 1'b0;
+      translated_q      <= 1'b0;
+      relaxed_q         <= 1'b0;
+      win_q             <= '0;
+      bus_hit_q         <= '0;
+      sec_hit_q         <= '0;
+      tc_vc1_q          <= '0;
+      tc_mapped_q       <= '0;
+      source_ok_q       <= 1'b0;
+      device_zero_q     <= 1'b0;
+      internal_device_q <= 1'b0;
+      function_zero_q   <= 1'b0;
+      enables_q         <= '0;
     end else begin
-      valid_q      <= req_q.valid;
-      kind_q       <= req_q.kind;
-      memory_q     <= req_q.memory;
-      completion_q <= req_q.completion;
-      translated_q <= req_q.translated;
-      relaxed_q    <= req_q.relaxed;
-      win_q        <= mem_hit | pref_hit;
-      bus_hit_q    <= bus_hit;
-      sec_hit_q    <= sec_hit;
-      tc_vc1_q     <= tc_vc1;
-      tc_mapped_q  <= tc_mapped;
-      source_ok_q  <= source_ok;
-      enables_q    <= enables;
+      valid_q           <= req_q.valid;
+      kind_q            <= req_q.kind;
+      memory_q          <= req_q.memory;
+      completion_q      <= req_q.completion;
+      translated_q      <= req_q.translated;
+      relaxed_q         <= req_q.relaxed;
+      win_q             <= mem_hit | pref_hit;
+      bus_hit_q         <= bus_hit;
+      sec_hit_q         <= sec_hit;
+      tc_vc1_q          <= tc_vc1;
+      tc_mapped_q       <= tc_mapped;
+      source_ok_q       <= source_ok;
+      device_zero_q     <= device_zero;
+      internal_device_q <= internal_device;
+      function_zero_q   <= function_zero;
+      enables_q         <= enables;
     end
   end
 
@@ -236,18 +254,23 @@ module gsw_tl_route
       end
 
       ROUTE_CFG0: begin
-        unsupported = !FROM_UPSTREAM;
+        unsupported = !FROM_UPSTREAM || !function_zero_q;
       end
 
+      // A request for the internal bus stays Type 1, because the internal
+      // completer takes every Type 0 request as one for the upstream bridge.
       ROUTE_CFG1: begin
         if (FROM_UPSTREAM) begin
           if (internal_bus) begin
-            convert     = 1'b1;
-            unsupported = 1'b0;
+            unsupported = !(internal_device_q && function_zero_q);
           end else if (|cfg_hit) begin
-            dest        = dest_id_t'(first_port(cfg_hit));
-            convert     = sec_hit_q[first_port(cfg_hit)];
-            unsupported = 1'b0;
+            if (sec_hit_q[first_port(cfg_hit)] && !device_zero_q) begin
+              unsupported = 1'b1;
+            end else begin
+              dest        = dest_id_t'(first_port(cfg_hit));
+              convert     = sec_hit_q[first_port(cfg_hit)];
+              unsupported = 1'b0;
+            end
           end
         end
       end

@@ -204,20 +204,22 @@ module gsw_tl_rx
 
     expected1 = dw_count_t'(pay_full) + (fmt_is_4dw(dw0.fmt) ? 12'd6 : 12'd5) + dw_count_t'(dw0.td);
 
-    route_req            = '0;
-    route_req.valid      = sop1;
-    route_req.kind       = route_kind(dw0.tlp_type, dw1[7:0]);
-    route_req.addr       = fmt_is_4dw(dw0.fmt) ? {dw2, dw3[31:2], 2'b00} : {32'h0, dw2[31:2], 2'b00};
-    route_req.bus        = dw2[31:24];
-    route_req.source_bus = dw1[31:24];
-    route_req.memory     = dw0.tlp_type == TYPE_MEM || dw0.tlp_type == TYPE_MEM_LK;
-    route_req.completion = type_is_cpl(dw0.tlp_type);
-    route_req.translated = dw0.at != '0
-                        && (dw0.tlp_type == TYPE_MEM || dw0.tlp_type == TYPE_MEM_LK
-                            || dw0.tlp_type == TYPE_FETCHADD || dw0.tlp_type == TYPE_SWAP
-                            || dw0.tlp_type == TYPE_CAS);
-    route_req.relaxed    = dw0.ro;
-    route_req.tc         = dw0.tc;
+    route_req              = '0;
+    route_req.valid        = sop1;
+    route_req.kind         = route_kind(dw0.tlp_type, dw1[7:0]);
+    route_req.addr         = fmt_is_4dw(dw0.fmt) ? {dw2, dw3[31:2], 2'b00} : {32'h0, dw2[31:2], 2'b00};
+    route_req.bus          = dw2[31:24];
+    route_req.device_num   = dw2[23:19];
+    route_req.function_num = dw2[18:16];
+    route_req.source_bus   = dw1[31:24];
+    route_req.memory       = dw0.tlp_type == TYPE_MEM || dw0.tlp_type == TYPE_MEM_LK;
+    route_req.completion   = type_is_cpl(dw0.tlp_type);
+    route_req.translated   = dw0.at != '0
+                          && (dw0.tlp_type == TYPE_MEM || dw0.tlp_type == TYPE_MEM_LK
+                              || dw0.tlp_type == TYPE_FETCHADD || dw0.tlp_type == TYPE_SWAP
+                              || dw0.tlp_type == TYPE_CAS);
+    route_req.relaxed      = dw0.ro;
+    route_req.tc           = dw0.tc;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
