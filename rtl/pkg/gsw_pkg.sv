@@ -54,11 +54,15 @@ package gsw_pkg;
   localparam int unsigned MAX_DATA_CREDITS  = MAX_PAYLOAD_BYTES / 16;
   localparam int unsigned PAY_DW_W          = 8;
   localparam int unsigned TLP_CREDIT_W      = 6;
+  localparam int unsigned LEN_CREDIT_W      = 9;
   localparam int unsigned ENTRY_DWS         = 5;
 
   typedef logic [PAY_DW_W-1:0]     pay_dw_t;
   typedef logic [TLP_CREDIT_W-1:0] tlp_credit_t;
   typedef logic [ENTRY_DWS-1:0][DW_BITS-1:0] entry_dws_t;
+
+  // Credits of any Length field (up to 256), charged for a TLP that fails a check
+  typedef logic [LEN_CREDIT_W-1:0] len_credit_t;
 
   // --------------------------------------------------------------------------
   // Shared buffer geometry
@@ -268,7 +272,7 @@ package gsw_pkg;
     logic        valid;
     vc_id_t      vc;
     tlp_class_e  cls;
-    tlp_credit_t data_credits;
+    len_credit_t data_credits;
   } fc_charge_t;
 
 endpackage

@@ -64,6 +64,7 @@ module gsw_port
   fc_charge_t                            charge;
   logic                                  overflow;
   fc_charge_t                            received;
+  fc_release_t                           credit_release;
   fc_limit_t                             fc_limit;
   logic                                  fc_dllp_valid;
   logic                                  fc_dllp_urgent;
@@ -96,14 +97,14 @@ module gsw_port
   // cycle late to keep the control slice's timing out of the routing compares.
   // The ingress TC map alone is read ahead of this register, because header
   // decode uses it a cycle before the compares.
-  // LinkUp, the containment hold, the empty flag of the buffer slice and the
-  // credit releases are registered for the same reason towards the credit
-  // counters.
+  // LinkUp, the containment hold and the empty flag of the buffer slice are
+  // registered for the same reason towards the credit counters. The credit
+  // releases are registered in the ingress transaction layer, which adds its
+  // own returns to them.
   route_table_t route_q;
   logic         link_up_q;
   logic         hold_q;
   logic         egress_empty_q;
-  fc_release_t  release_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,13 +112,11 @@ module gsw_port
       link_up_q      <= 1'b0;
       hold_q         <= 1'b0;
       egress_empty_q <= 1'b0;
-      release_q      <= '0;
     end else begin
       route_q        <= route_i;
       link_up_q      <= link_up_i;
       hold_q         <= cfg_i.contained || cfg_i.link_disable;
       egress_empty_q <= egress_empty_i;
-      release_q      <= fc_release_i;
     end
   end
 
@@ -155,7 +154,7 @@ module gsw_port
     .egress_empty_i  (egress_empty_q),
     .dllp_i          (rx_dllp),
     .tlp_seen_i      (tlp_seen),
-    .release_i       (release_q),
+    .release_i       (credit_release),
     .updatefc_limit_i(cfg_i.updatefc_limit),
     .charge_i        (charge),
     .overflow_o      (overflow),
@@ -189,6 +188,8 @@ module gsw_port
     .charge_o    (charge),
     .overflow_i  (overflow),
     .received_o  (received),
+    .release_i   (fc_release_i),
+    .release_o   (credit_release),
     .ing_cell_o  (ing_cell_o),
     .ing_desc_o  (ing_desc_o),
     .ing_end_o   (ing_end_o),

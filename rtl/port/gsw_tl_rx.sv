@@ -29,6 +29,8 @@ module gsw_tl_rx
   output fc_charge_t    charge_o,
   input  logic          overflow_i,
   output fc_charge_t    received_o,
+  input  fc_release_t   release_i,
+  output fc_release_t   release_o,
 
   // Core
   output ing_cell_t     ing_cell_o,
@@ -61,7 +63,7 @@ module gsw_tl_rx
     logic        tc_bad;
     vc_id_t      vc;
     tlp_class_e  cls;
-    tlp_credit_t data_credits;
+    len_credit_t data_credits;
     logic [15:0] order_id;
   } hdr_info_t;
 
@@ -87,7 +89,7 @@ module gsw_tl_rx
     logic        digest;
     vc_id_t      vc;
     tlp_class_e  cls;
-    tlp_credit_t data_credits;
+    len_credit_t data_credits;
     logic [HDR_LOG_DWS-1:0][DW_BITS-1:0] hdr;
   } tlp_state_t;
 
@@ -117,6 +119,21 @@ module gsw_tl_rx
       endcase
     end
     return legal;
+  endfunction
+
+  // A prefixed TLP is charged as the TLP behind its prefixes. Up to four
+  // prefixes are skipped, the most that fit ahead of a header in the entry.
+  function automatic hdr_dw0_t behind_prefixes(input entry_dws_t dws);
+    hdr_dw0_t hdr;
+    hdr_dw0_t lane_dw0;
+    hdr = hdr_dw0_t'(dws[ENTRY_DWS-1]);
+    for (int lane = ENTRY_DWS - 2; lane >= 0; lane--) begin
+      lane_dw0 = hdr_dw0_t'(dws[lane]);
+      if (lane_dw0.fmt != FMT_PREFIX) begin
+        hdr = lane_dw0;
+      end
+    end
+    return hdr;
   endfunction
 
   function automatic route_kind_e route_kind(input logic [4:0] tlp_type, input logic [7:0] msg_code);
@@ -165,15 +182,17 @@ module gsw_tl_rx
   // Header fields that no check reads are left unused
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    hdr_dw0_t          dw0;
+    hdr_dw0_t           dw0;
+    hdr_dw0_t           credit_dw0;
     logic [DW_BITS-1:0] dw1;
     logic [DW_BITS-1:0] dw2;
     logic [DW_BITS-1:0] dw3;
-    logic [10:0]       length_dw;
-    logic [10:0]       pay_full;
-    logic              vc1;
-    logic              mapped;
-    logic              tc_zero_only;
+    logic [10:0]        length_dw;
+    logic [10:0]        pay_full;
+    logic [10:0]        credit_dw;
+    logic               vc1;
+    logic               mapped;
+    logic               tc_zero_only;
 
     sop1 = tlp_i.valid && tlp_i.sop;
     dw0  = hdr_dw0_t'(tlp_i.data[1]);
@@ -181,15 +200,21 @@ module gsw_tl_rx
     dw2  = tlp_i.data[3];
     dw3  = tlp_i.data[4];
 
+    info1     = '0;
+    info1.dws = {tlp_i.data[5], dw3, dw2, dw1, tlp_i.data[1]};
+
+    // Credits and VC from the Length field, whatever payload follows
+    credit_dw0 = behind_prefixes(info1.dws);
+    credit_dw  = (credit_dw0.length == '0) ? 11'd1024 : {1'b0, credit_dw0.length};
+    credit_dw  = fmt_has_data(credit_dw0.fmt) ? credit_dw : '0;
+
     length_dw    = (dw0.length == '0) ? 11'd1024 : {1'b0, dw0.length};
     pay_full     = fmt_has_data(dw0.fmt) ? length_dw : '0;
-    vc1          = next_route_i.vc1_enable && next_route_i.vc1_tc_map[dw0.tc];
-    mapped       = vc1 || next_route_i.vc0_tc_map[dw0.tc];
+    vc1          = next_route_i.vc1_enable && next_route_i.vc1_tc_map[credit_dw0.tc];
+    mapped       = vc1 || next_route_i.vc0_tc_map[credit_dw0.tc];
     tc_zero_only = dw0.tlp_type == TYPE_IO || dw0.tlp_type == TYPE_CFG0
                 || dw0.tlp_type == TYPE_CFG1;
 
-    info1              = '0;
-    info1.dws          = {tlp_i.data[5], dw3, dw2, dw1, tlp_i.data[1]};
     info1.four_dw      = fmt_is_4dw(dw0.fmt);
     info1.has_data     = fmt_has_data(dw0.fmt);
     info1.digest       = dw0.td;
@@ -198,8 +223,8 @@ module gsw_tl_rx
     info1.format_bad   = !fmt_type_legal(dw0.fmt, dw0.tlp_type);
     info1.tc_bad       = !mapped || (tc_zero_only && dw0.tc != '0);
     info1.vc           = vc_id_t'(vc1);
-    info1.cls          = tlp_class(dw0.fmt, dw0.tlp_type);
-    info1.data_credits = info1.too_long ? '1 : data_credits(info1.pay_dw);
+    info1.cls          = tlp_class(credit_dw0.fmt, credit_dw0.tlp_type);
+    info1.data_credits = len_credit_t'((12'(credit_dw) + 12'd3) >> 2);
     info1.order_id     = dw1[31:16];
 
     expected1 = dw_count_t'(pay_full) + (fmt_is_4dw(dw0.fmt) ? 12'd6 : 12'd5) + dw_count_t'(dw0.td);
@@ -382,7 +407,10 @@ module gsw_tl_rx
     desc.egr_vc       = (dest == dest_id_t'(INTERNAL_DEST)) ? '0 : route_rsp.egr_vc;
     desc.cls          = info3_q.cls;
     desc.pay_dw       = drop_early ? '0 : info3_q.pay_dw;
-    desc.data_credits = info3_q.data_credits;
+    // A TLP discarded here stores no data and its Length can exceed the
+    // descriptor's credit field, so its data credits are returned by the
+    // port and the core returns only its header credit.
+    desc.data_credits = drop_early ? '0 : tlp_credit_t'(info3_q.data_credits);
     desc.inline_data  = inline_data;
     desc.relaxed      = dw0.ro;
     desc.id_ordered   = dw0.ido;
@@ -549,6 +577,7 @@ module gsw_tl_rx
     result_in.unsupported   = tlp_cur.unsupported;
     result_in.unexpected    = tlp_cur.unexpected;
     result_in.acs_violation = tlp_cur.acs_violation;
+    result_in.early_drop    = tlp_cur.malformed;
     result_in.vc            = tlp_cur.vc;
     result_in.cls           = tlp_cur.cls;
     result_in.data_credits  = tlp_cur.data_credits;
@@ -569,6 +598,8 @@ module gsw_tl_rx
     .result_push_i  (eop3),
     .result_i       (result_in),
     .verdict_i      (verdict_i),
+    .release_i      (release_i),
+    .release_o      (release_o),
     .ing_cell_o     (ing_cell_o),
     .ing_desc_o     (ing_desc_o),
     .ing_end_o      (ing_end_o),
@@ -597,7 +628,7 @@ module gsw_tl_rx
   hdr_dw0_t dw0_2;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dw0_2 = hdr_dw0_t'(info2_q.dws[0]);
+  assign dw0_2 = behind_prefixes(info2_q.dws);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -613,6 +644,9 @@ module gsw_tl_rx
   `GSW_ASSERT(rx_vc_on_lookup_table,
               sop2 |-> info2_q.vc == vc_id_t'(route_i[PORT_ID].vc1_enable
                                               && route_i[PORT_ID].vc1_tc_map[dw0_2.tc]))
+  `GSW_ASSERT(rx_credits_fit_field, sop2 |-> info2_q.data_credits <= len_credit_t'(1024 / 4))
+  `GSW_ASSERT(rx_stored_credits_fit,
+              sop3 && !drop_early |-> info3_q.data_credits <= len_credit_t'(MAX_DATA_CREDITS))
   `GSW_ASSERT(rx_hold_no_overflow, !(hold_q.valid && body_cell.valid && tail_cell.valid))
   `GSW_ASSERT(rx_nullify_at_end, beat2_q.valid && beat2_q.nullify |-> beat2_q.eop)
   `GSW_COVER(rx_cell_held, hold_q.valid)

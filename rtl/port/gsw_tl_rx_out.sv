@@ -32,7 +32,9 @@ module gsw_tl_rx_out
   output ing_desc_t    ing_desc_o,
   output ing_end_t     ing_end_o,
 
-  // Credits returned, events and counts
+  // Credits received and returned, events and counts
+  input  fc_release_t  release_i,
+  output fc_release_t  release_o,
   output fc_charge_t   received_o,
   output port_err_t    err_o,
   output logic         tlp_rx_o
@@ -271,6 +273,7 @@ module gsw_tl_rx_out
 
   ing_end_t   end_q;
   fc_charge_t received_q;
+  fc_charge_t returned_q;
   port_err_t  err_d;
   port_err_t  err_q;
   logic       tlp_rx_q;
@@ -294,17 +297,22 @@ module gsw_tl_rx_out
     if (!rst_ni) begin
       end_q      <= '0;
       received_q <= '0;
+      returned_q <= '0;
       err_q      <= '0;
       tlp_rx_q   <= 1'b0;
     end else begin
       end_q.valid      <= end_pop;
       received_q.valid <= end_pop && link_good && !result_head.overflow;
+      returned_q.valid <= end_pop && status == END_MALFORMED && result_head.early_drop;
       tlp_rx_q         <= end_pop && status == END_GOOD;
       if (end_pop) begin
         end_q.status            <= status;
         received_q.vc           <= result_head.vc;
         received_q.cls          <= result_head.cls;
         received_q.data_credits <= result_head.data_credits;
+        returned_q.vc           <= result_head.vc;
+        returned_q.cls          <= result_head.cls;
+        returned_q.data_credits <= result_head.data_credits;
         err_q                   <= err_d;
       end else begin
         err_q <= '0;
@@ -316,6 +324,37 @@ module gsw_tl_rx_out
   assign received_o = received_q;
   assign err_o      = err_q;
   assign tlp_rx_o   = tlp_rx_q;
+
+  // ==========================================================================
+  // Credit releases
+  // ==========================================================================
+  // The data credits of a TLP discarded before it reached the buffer join the
+  // core's releases here. This register is also the slice edge register of
+  // the releases.
+  fc_release_t release_d;
+  fc_release_t release_q;
+
+  always_comb begin
+    release_d = release_i;
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (returned_q.valid && returned_q.vc == vc_id_t'(vc)
+            && returned_q.cls == tlp_class_e'(cls)) begin
+          release_d.data[vc][cls] = release_i.data[vc][cls] + REL_DATA_W'(returned_q.data_credits);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      release_q <= release_d;
+    end
+  end
+
+  assign release_o = release_q;
 
   // ==========================================================================
   // Assertions
@@ -341,6 +380,10 @@ module gsw_tl_rx_out
   `GSW_ASSERT(rx_verdict_room, verdict_i.valid |-> !verdict_full)
   `GSW_ASSERT(rx_end_after_desc, end_q.valid |-> open_count_q != '0 || desc_q.valid)
   `GSW_ASSERT(rx_done_no_wrap, done_count_q != '1)
+  `GSW_ASSERT(rx_returned_no_wrap,
+              returned_q.valid |-> {1'b0, release_i.data[returned_q.vc][returned_q.cls]}
+                                   + (REL_DATA_W + 1)'(returned_q.data_credits)
+                                   < (REL_DATA_W + 1)'(1 << REL_DATA_W))
   `GSW_ASSERT(rx_inline_single_dw, desc_q.valid && desc_q.desc.inline_data
                                    |-> desc_q.desc.pay_dw == pay_dw_t'(1))
   `GSW_ASSERT_KNOWN(rx_cell_valid_known, ing_cell_o.valid)

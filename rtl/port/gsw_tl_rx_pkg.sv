@@ -20,9 +20,10 @@ package gsw_tl_rx_pkg;
     logic        unsupported;
     logic        unexpected;
     logic        acs_violation;
+    logic        early_drop;
     vc_id_t      vc;
     tlp_class_e  cls;
-    tlp_credit_t data_credits;
+    len_credit_t data_credits;
     logic [HDR_LOG_DWS-1:0][DW_BITS-1:0] hdr;
   } rx_result_t;
 
