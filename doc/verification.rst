@@ -33,7 +33,9 @@ PHY model                  Paces receive beats at the x4 Gen4 rate (0.547 beats 
                            cycle of LinkUp low
 Link partner               Own data link layer (sequence numbers, LCRC, replay, Ack and Nak),
                            FC init, finite, infinite or worked-example credits, a transmit
-                           credit gate and UpdateFC back to the switch
+                           credit gate and UpdateFC back to the switch. A TLP is charged on
+                           the header behind any prefix and on its Length field, whatever
+                           payload it carries
 AXI4-Lite model            Reads and writes with optional valid and ready delays
 Reference model            Bridge registers as software programs them, routing, Type 1 to
                            Type 0 conversion, TC to VC, malformed and Unsupported Request
@@ -242,6 +244,11 @@ fc_init_sets               Order of the InitFC1, InitFC2 and UpdateFC sets each 
 credit_example_sources     One-DW reads from the seven drives to a host that advertises 0x66
                            non-posted header credits. Request 102 leaves and request 103 waits
                            for the UpdateFC
+discard_credits            Port 0 receives malformed writes (Length 129 with 129 DWs, Length 0 with
+                           8 DWs, Length 9 with 8 DWs on VC1), a read with a DW of payload and
+                           prefixed writes, reads and completions on both VCs. Once idle, the port
+                           offers exactly its initial advertisement of every type and VC, never
+                           more at any cycle, and traffic of the type still flows
 ========================== ===========================================================================
 
 5.2.3 Data Link Layer and Replay
@@ -570,6 +577,8 @@ Test                       Stimulus and check
 throughput                 256-byte writes from every port p to port p+1 mod 8, 20,000 cycles
 latency                    Zero-load latency from the first ingress beat to the first egress beat,
                            for payloads of 4, 64, 256 and 512 bytes
+latency_digest             The same measurement for writes with a digest, which are stored and
+                           forwarded
 throughput_64b             64-byte writes from every port p to port p+1 mod 8, figure only
 lcrc_throughput            Throughput with one TLP in 1,000 given a bad LCRC on every port
 small_write_flood          One-beat writes at line rate on every port
