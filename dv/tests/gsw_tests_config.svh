@@ -1060,10 +1060,10 @@ endtask
 // ============================================================================
 // Switch completions on VC1
 // ============================================================================
-localparam bit [7:0] CPL_VC1_TCS   = 8'h02;
-localparam int       CPL_VC1_WAIT  = 1500;
-localparam int       CPL_VC1_PORT  = 3;
-localparam int       CPL_VC1_SHUT  = 5;
+localparam bit [7:0] CPL_VC1_TCS       = 8'h02;
+localparam int       CPL_VC1_WAIT      = 1500;
+localparam int       CPL_VC1_PORT      = 3;
+localparam int       CPL_VC1_CONTAINED = 5;
 
 // TC1 on VC1 at a port. The partner advertises one VC1 completion header
 // credit and keeps every credit that it frees until the test returns it.
@@ -1156,27 +1156,26 @@ task automatic test_cpl_vc1_credit();
   set_acs(CPL_VC1_PORT, 5'b00000);
 
   // Flushed requests: a contained port with DPC Completion Control set
-  set_dpc(CPL_VC1_SHUT, 2'b01, 1'b1);
-  partners[CPL_VC1_SHUT].send(bad_length_write(CPL_VC1_SHUT, 0));
+  set_dpc(CPL_VC1_CONTAINED, 2'b01, 1'b1);
+  partners[CPL_VC1_CONTAINED].send(bad_length_write(CPL_VC1_CONTAINED, 0));
   settle_errors();
-  if (!model_env.model.contained[CPL_VC1_SHUT]) begin
-    tb_error($sformatf("port %0d: the model saw no containment", CPL_VC1_SHUT));
+  if (!model_env.model.contained[CPL_VC1_CONTAINED]) begin
+    tb_error($sformatf("port %0d: the model saw no containment", CPL_VC1_CONTAINED));
   end
   mark = model_env.egress_log[0].size();
-  foreach (requests[index]) requests[index] = make_read(0, CPL_VC1_SHUT, 1);
+  foreach (requests[index]) requests[index] = make_read(0, CPL_VC1_CONTAINED, 1);
   send_tc_mix(0, requests);
   drain_vc1_credits(0, mark, 2, "flushed from port 0");
   mark = model_env.egress_log[CPL_VC1_PORT].size();
-  foreach (requests[index]) requests[index] = make_read(CPL_VC1_PORT, CPL_VC1_SHUT, 1);
+  foreach (requests[index]) requests[index] = make_read(CPL_VC1_PORT, CPL_VC1_CONTAINED, 1);
   send_tc_mix(CPL_VC1_PORT, requests);
   drain_vc1_credits(CPL_VC1_PORT, mark, 2, "flushed from below");
 
   // Release, then traffic on VC1 again
-  release_dpc(CPL_VC1_SHUT);
-  wait_links_active(8'(1 << CPL_VC1_SHUT), 20000, ok);
-  for (int port = 0; port < NUM_PORTS; port++) partners[port].withhold[1][int'(CLASS_CPL)] = 1'b0;
-  partners[0].release_held(1, CLASS_CPL);
-  partners[CPL_VC1_PORT].release_held(1, CLASS_CPL);
+  release_dpc(CPL_VC1_CONTAINED);
+  wait_links_active(8'(1 << CPL_VC1_CONTAINED), 20000, ok);
+  partners[0].withhold[1][int'(CLASS_CPL)]            = 1'b0;
+  partners[CPL_VC1_PORT].withhold[1][int'(CLASS_CPL)] = 1'b0;
   partners[0].send(make_read(0, CPL_VC1_PORT, 4, 1));
   partners[CPL_VC1_PORT].send(make_read(CPL_VC1_PORT, 0, 4, 1));
   model_close();
