@@ -217,11 +217,12 @@ cfg_bus_unclaimed          Type 1 requests for the buses of bridge 4 with its se
                            completed with UR and logged at bridge 0, then forwarded again once the
                            bus numbers are restored
 cpl_vc1_credit             TC1 on VC1 at ports 0 and 3, whose partners advertise one VC1 completion
-                           header credit and hold every credit they free. TC0 and TC1 reads that the
-                           switch completes (UR from port 0 and from below, CA for source validation,
-                           CA for reads routed to a contained port from both sides). A TC1
-                           completion beyond the VC1 limit must wait for a returned credit, and the
-                           TC0 completions sent between them must leave
+                           header credit and hold every credit they free. Reads that the switch
+                           completes on both ports: UR for memory that no window or only the own
+                           window claims, UR for TC0 configuration reads, CA for source validation
+                           and CA for reads routed to a contained port. A TC1 completion beyond the
+                           VC1 limit must wait for a returned credit, and the TC0 completions sent
+                           between them must leave
 ========================== ===========================================================================
 
 5.2.2 Credits and Flow Control

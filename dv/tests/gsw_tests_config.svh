@@ -1381,20 +1381,23 @@ task automatic test_cpl_vc1_credit();
   map_tc1_vc1(CPL_VC1_PORT);
   wait_links_active(8'(1 | (1 << CPL_VC1_PORT)), 20000, ok);
 
-  // Port 0: UR for reads that no window claims
+  // Port 0: UR for reads that no window claims and for an absent function
   mark = model_env.egress_log[0].size();
   foreach (requests[index]) begin
     requests[index] = tlp_mem_read(UNCLAIMED_MEMORY + 64'(index * 64), 1, HOST_RID, next_tag(0));
   end
+  requests[2] = tlp_cfg(1'b0, 1'b0, UPSTREAM_BUS, 5'd0, 3'd1, 0, HOST_RID, next_tag(0));
   send_tc_mix(0, requests);
   drain_vc1_credits(0, mark, 2, "UR from port 0");
 
-  // Port p: UR for its own window, CA for a source validation failure
+  // Port p: UR for its own window and a configuration read, CA for a source
+  // validation failure
   set_acs(CPL_VC1_PORT, 5'b00001);
   mark = model_env.egress_log[CPL_VC1_PORT].size();
   requests[0] = make_read(CPL_VC1_PORT, CPL_VC1_PORT, 1);
   requests[1] = make_read(CPL_VC1_PORT, CPL_VC1_PORT, 1);
-  requests[2] = make_read(CPL_VC1_PORT, CPL_VC1_PORT, 2);
+  requests[2] = tlp_cfg(1'b0, 1'b0, port_bus(CPL_VC1_PORT), 5'd0, 3'd0, 0,
+                        source_rid(CPL_VC1_PORT), next_tag(CPL_VC1_PORT));
   requests[3] = make_read(CPL_VC1_PORT, 0, 1);
   requests[3].hdr[1][31:24] = FOREIGN_BUS;
   requests[4] = make_read(CPL_VC1_PORT, CPL_VC1_PORT, 1);
