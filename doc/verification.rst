@@ -33,7 +33,9 @@ PHY model                  Paces receive beats at the x4 Gen4 rate (0.547 beats 
                            cycle of LinkUp low
 Link partner               Own data link layer (sequence numbers, LCRC, replay, Ack and Nak),
                            FC init, finite, infinite or worked-example credits, a transmit
-                           credit gate and UpdateFC back to the switch
+                           credit gate and UpdateFC back to the switch. A TLP is charged on
+                           the header behind any prefix and on its Length field, whatever
+                           payload it carries
 AXI4-Lite model            Reads and writes with optional valid and ready delays
 Reference model            Bridge registers as software programs them, routing, Type 1 to
                            Type 0 conversion, TC to VC, malformed and Unsupported Request
@@ -198,6 +200,31 @@ config_write_beats         Configuration writes that grow the window of bridge 3
                            The sweep must reach first beats 0, 15 and 16 cycles and a last beat 0
                            cycles after the write's beat, and a TLP whose first beat comes less
                            than 16 and whose last beat 16 or more cycles after it
+cfg_device_number          Type 1 reads for devices 1, 3 and 31 on the secondary bus of every
+                           downstream bridge, and writes for devices 3 and 31, each completed with
+                           UR by bridge 0 and logged there with its header, while device 0 is
+                           converted and a request beyond the secondary bus leaves unchanged with
+                           its device number
+cfg_absent_ur_log          Devices 7, 9, 20 and 31 and functions 1, 3, 4 and 7 of present devices on
+                           the internal bus, and functions 1 to 7 of bridge 0 by Type 0, reads and
+                           writes. Each needs a UR completion, INT_UR_CPL, status bit 20, First
+                           Error Pointer 20 and its header in the Header Log of bridge 0, Advisory
+                           Non-Fatal Error, and ERR_COR without ERR_NONFATAL once every report
+                           enable is set. The writes must leave offset 0x3C of every bridge unchanged
+cfg_type0_bus              Type 0 reads and Interrupt Line writes with the internal bus, the buses of
+                           ports 3 and 7, the bus behind port 7 and two foreign buses, devices 0 and
+                           31, all answered by bridge 0 and changing no other bridge
+cfg_bus_unclaimed          Type 1 requests for the buses of bridge 4 with its secondary bus number
+                           equal to its primary bus number and of bridge 7 with it below, each
+                           completed with UR and logged at bridge 0, then forwarded again once the
+                           bus numbers are restored
+cpl_vc1_credit             TC1 on VC1 at ports 0 and 3, whose partners advertise one VC1 completion
+                           header credit and hold every credit they free. Reads that the switch
+                           completes on both ports: UR for memory that no window or only the own
+                           window claims, UR for TC0 configuration reads, CA for source validation
+                           and CA for reads routed to a contained port. A TC1 completion beyond the
+                           VC1 limit must wait for a returned credit, and the TC0 completions sent
+                           between them must leave
 ========================== ===========================================================================
 
 5.2.2 Credits and Flow Control
@@ -218,6 +245,11 @@ fc_init_sets               Order of the InitFC1, InitFC2 and UpdateFC sets each 
 credit_example_sources     One-DW reads from the seven drives to a host that advertises 0x66
                            non-posted header credits. Request 102 leaves and request 103 waits
                            for the UpdateFC
+discard_credits            Port 0 receives malformed writes (Length 129 with 129 DWs, Length 0 with
+                           8 DWs, Length 9 with 8 DWs on VC1), a read with a DW of payload and
+                           prefixed writes, reads and completions on both VCs. Once idle, the port
+                           offers exactly its initial advertisement of every type and VC, never
+                           more at any cycle, and traffic of the type still flows
 ========================== ===========================================================================
 
 5.2.3 Data Link Layer and Replay
@@ -449,7 +481,8 @@ aer_classes                Every AER error class injected once at its port, with
                            first error pointer and header log
 aer_back_to_back           Two errors of a class while the first is unread
 err_messages               ERR messages under every combination of the reporting enables, and
-                           messages from below with Bridge Control SERR# Enable clear and set
+                           messages from below with Bridge Control SERR# Enable clear, then set in
+                           their bridge and bridge 0
 dpc_contain                DPC by each cause with traffic in flight to and from the port, UR and
                            CA completions of flushed requests, release and relink
 random_mix_err             Random traffic with error injection and DPC events
@@ -468,6 +501,10 @@ empty_port_stream          One-DW writes stream to ports 5 and 4 while each is c
                            released, and later loses LinkUp. The release and the end of the wait
                            after the fall are held to the bound of :doc:`interface` 3.7 for the
                            old writes still held
+err_serr_both              ERR_COR, ERR_NONFATAL and ERR_FATAL from ports 2 and 6 with DPC off, under
+                           the four settings of Bridge Control SERR# Enable of their bridge and
+                           bridge 0. Forwarded only with both set, otherwise counted in
+                           INT_ERR_FWD_DROP
 ========================== ===========================================================================
 
 5.2.8 Interrupts, Hot-Plug and Messages
@@ -541,6 +578,8 @@ Test                       Stimulus and check
 throughput                 256-byte writes from every port p to port p+1 mod 8, 20,000 cycles
 latency                    Zero-load latency from the first ingress beat to the first egress beat,
                            for payloads of 4, 64, 256 and 512 bytes
+latency_digest             The same measurement for writes with a digest, which are stored and
+                           forwarded
 throughput_64b             64-byte writes from every port p to port p+1 mod 8, figure only
 lcrc_throughput            Throughput with one TLP in 1,000 given a bad LCRC on every port
 small_write_flood          One-beat writes at line rate on every port
