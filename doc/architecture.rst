@@ -448,6 +448,14 @@ return when the TLP leaves. A TLP that fails its LCRC, is nullified or is
 squashed frees its cells and entry without returning credits, because the
 partner sends it again.
 
+A TLP that fails a header check of :doc:`interface` 3.6.1 writes no cells. Its
+Length field can ask for up to 256 data credits, more than the descriptor's
+credit field holds, so its descriptor carries none and the port returns them
+itself. They are added to the buffer's returns in the port's edge register, and
+the buffer returns the header credit as for a TLP without data. A TLP that
+fails only the length check has its cells written and returns its credits
+through the buffer.
+
 1.5 Queues and Ordering
 =======================
 
