@@ -47,6 +47,11 @@ Link checker               LCRC, sequence numbers and the partner's credit limit
 Watchdog                   Fails a test after a bound of cycles
 ========================== ==================================================================
 
+The partners, the link checker and the root-complex adapter compute the LCRC
+and DLLP CRC with testbench functions of their own, not the design's. These
+are checked against the worked examples of :doc:`interface` 3.3 when a run
+starts, and a mismatch ends the run at once.
+
 The reference model takes the expiry of a port's replay timer from its
 transmit stream, because the specification gives the timer's limit but leaves
 the moment of expiry to the timing of the partner's Acks. A resent TLP that does
@@ -588,9 +593,9 @@ of its memory endpoints on ports 2 and 5. It runs in the simulator through
 cocotb 2.1 and is listed in ``dv/cocotb/tests.list``. The root complex and the
 endpoints keep their own data link layers (sequence numbers, Ack and flow
 control). A thin adapter in ``dv/cocotb/gsw_phy_link.py`` frames their packets
-onto the beat interface of :doc:`interface` 3.3 with this design's LCRC and
-DLLP CRC, and parses the beats the switch sends back, so the switch's own data
-link layer is never bypassed. The harness ``dv/cocotb/tb_cocotb.sv`` paces
+onto the beat interface of :doc:`interface` 3.3 with the Base Specification's
+LCRC and DLLP CRC, and parses the beats the switch sends back, so the switch's
+own data link layer is never bypassed. The harness ``dv/cocotb/tb_cocotb.sv`` paces
 transmit ready at about the x4 Gen4 rate and takes LinkUp low while
 ``link_disable_o`` is asserted.
 

@@ -13,41 +13,44 @@ LANES = 8
 DLLP_SLOTS = 4
 LINK_RATE = 7.88 / 14.4
 
-LCRC_POLY = 0x04C11DB7
-DLLP_POLY = 0x100B
 
-
-def _crc_table(poly, width):
-    top = 1 << (width - 1)
-    mask = (1 << width) - 1
+def _reflected_table(poly):
     table = []
     for byte in range(256):
-        reg = byte << (width - 8)
+        reg = byte
         for _ in range(8):
-            reg = ((reg << 1) ^ poly) if reg & top else reg << 1
-        table.append(reg & mask)
+            reg = (reg >> 1) ^ poly if reg & 1 else reg >> 1
+        table.append(reg)
     return table
 
 
-LCRC_TABLE = _crc_table(LCRC_POLY, 32)
-DLLP_TABLE = _crc_table(DLLP_POLY, 16)
+# 04C11DB7 and 100B with their bits reversed, so each byte is fed from bit 0
+LCRC_TABLE = _reflected_table(0xEDB88320)
+DLLP_TABLE = _reflected_table(0xD008)
 
 
 def lcrc(dwords):
-    """LCRC over the sequence DW and the TLP, most significant bit first"""
+    """LCRC DW over bits 15:0 of the sequence DW and the TLP DWs"""
+    data = (dwords[0] & 0xFFFF).to_bytes(2, "big")
+    data += b"".join(dword.to_bytes(4, "big") for dword in dwords[1:])
     reg = 0xFFFFFFFF
-    for dword in dwords:
-        for byte in dword.to_bytes(4, "big"):
-            reg = ((reg << 8) & 0xFFFFFFFF) ^ LCRC_TABLE[(reg >> 24) ^ byte]
-    return ~reg & 0xFFFFFFFF
+    for byte in data:
+        reg = (reg >> 8) ^ LCRC_TABLE[(reg ^ byte) & 0xFF]
+    return int.from_bytes((~reg & 0xFFFFFFFF).to_bytes(4, "little"), "big")
 
 
 def dllp_crc(body):
-    """CRC-16 over the four-byte DLLP body, sent complemented"""
+    """Bits 15:0 of the DLLP's CRC lane, byte 4 in bits 15:8"""
     reg = 0xFFFF
     for byte in body.to_bytes(4, "big"):
-        reg = ((reg << 8) & 0xFFFF) ^ DLLP_TABLE[(reg >> 8) ^ byte]
-    return ~reg & 0xFFFF
+        reg = (reg >> 8) ^ DLLP_TABLE[(reg ^ byte) & 0xFF]
+    return int.from_bytes((~reg & 0xFFFF).to_bytes(2, "little"), "big")
+
+
+# Worked examples of the interface specification
+if (lcrc([0x0, 0x40000001, 0x0000000F, 0x10000000, 0x12345678]) != 0x4CCFBC5C
+        or dllp_crc(0x40100200) != 0x840D):
+    raise RuntimeError("LCRC or DLLP CRC does not match the worked examples")
 
 
 class Beat:
@@ -241,9 +244,13 @@ class PhyLink:
             await self.other.ext_recv(packet)
 
     def _tlp_from_dwords(self, dwords, nullified):
+        crc = lcrc(dwords[:-1])
         if nullified:
+            if dwords[-1] != crc ^ 0xFFFFFFFF:
+                self.log.error("port %d: nullified TLP without the inverted LCRC", self.port)
+                self.errors += 1
             return None
-        if lcrc(dwords[:-1]) != dwords[-1]:
+        if dwords[-1] != crc:
             self.log.error("port %d: TLP with a bad LCRC", self.port)
             self.errors += 1
             return None

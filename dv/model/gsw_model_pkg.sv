@@ -1906,7 +1906,6 @@ package gsw_model_pkg;
     bit        busy;
     bit        ignoring;
     dword_t    words[$];
-    logic [31:0] crc;
 
     // Results of the beat just taken
     bit        done;
@@ -1928,8 +1927,10 @@ package gsw_model_pkg;
     endfunction
 
     function void take(phy_beat_t beat);
-      int first_lane;
-      int last_lane;
+      int                first_lane;
+      int                last_lane;
+      logic [31:0]       crc;
+      gsw_tb_pkg::dw_q_t covered;
       done    = 1'b0;
       started = 1'b0;
       if (!beat.valid) begin
@@ -1942,7 +1943,6 @@ package gsw_model_pkg;
         busy    = 1'b1;
         started = 1'b1;
         words.delete();
-        crc     = LCRC_SEED;
         seq     = beat.data[0][SEQ_W-1:0];
       end
       if (!busy) begin
@@ -1959,11 +1959,13 @@ package gsw_model_pkg;
       last_lane  = beat.tlp_end ? int'(beat.end_lane) : LANES - 1;
       for (int lane = first_lane; lane <= last_lane; lane++) begin
         if (beat.tlp_end && lane == last_lane) begin
+          covered.delete();
+          foreach (words[index]) covered.push_back(words[index]);
+          crc       = gsw_tb_pkg::lcrc_register(covered, covered.size());
           nullified = beat.nullify;
           good      = beat.nullify ? (beat.data[lane] == crc) : (beat.data[lane] == ~crc);
           bad_crc   = !good;
         end else begin
-          crc = lcrc_step(crc, beat.data[lane]);
           words.push_back(beat.data[lane]);
         end
       end
@@ -2681,7 +2683,7 @@ package gsw_model_pkg;
       dllp_t dllp;
       int    vc;
       int    cls;
-      if (crc_word[15:0] != dllp_crc(body)) begin
+      if (crc_word[15:0] != gsw_tb_pkg::dllp_crc16(body)) begin
         log_link_error(port, 1'b0, COR_BAD_DLLP);
         return;
       end

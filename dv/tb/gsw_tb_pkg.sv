@@ -74,8 +74,8 @@ package gsw_tb_pkg;
   // --------------------------------------------------------------------------
   // LCRC and DLLP CRC
   // --------------------------------------------------------------------------
-  // Table-driven, one byte per step, byte 0 (bits 31:24) first. The RTL uses a
-  // bit-serial form, so the two are independent implementations of one code.
+  // Reflected tables, so that each byte is fed from bit 0 as the link sends
+  // it. EDB88320 and D008 are 04C11DB7 and 100B with their bits reversed.
   bit [31:0] lcrc_table[256];
   bit [15:0] dcrc_table[256];
   bit        crc_tables_ready;
@@ -84,11 +84,11 @@ package gsw_tb_pkg;
     bit [31:0] value32;
     bit [15:0] value16;
     for (int index = 0; index < 256; index++) begin
-      value32 = 32'(index) << 24;
-      value16 = 16'(index) << 8;
+      value32 = 32'(index);
+      value16 = 16'(index);
       for (int step = 0; step < 8; step++) begin
-        value32 = value32[31] ? ((value32 << 1) ^ 32'h04C1_1DB7) : (value32 << 1);
-        value16 = value16[15] ? ((value16 << 1) ^ 16'h100B) : (value16 << 1);
+        value32 = value32[0] ? ((value32 >> 1) ^ 32'hEDB8_8320) : (value32 >> 1);
+        value16 = value16[0] ? ((value16 >> 1) ^ 16'hD008) : (value16 >> 1);
       end
       lcrc_table[index] = value32;
       dcrc_table[index] = value16;
@@ -96,31 +96,63 @@ package gsw_tb_pkg;
     crc_tables_ready = 1'b1;
   endfunction
 
+  function automatic bit [31:0] lcrc_byte(input bit [31:0] crc, input bit [7:0] data);
+    if (!crc_tables_ready) build_crc_tables();
+    return (crc >> 8) ^ lcrc_table[crc[7:0] ^ data];
+  endfunction
+
+  // One DW, byte 0 (bits 31:24) first
   function automatic bit [31:0] lcrc_update(input bit [31:0] crc, input bit [31:0] dw);
     bit [31:0] result = crc;
-    if (!crc_tables_ready) build_crc_tables();
     for (int byte_index = 3; byte_index >= 0; byte_index--) begin
-      result = (result << 8) ^ lcrc_table[result[31:24] ^ dw[byte_index*8+:8]];
+      result = lcrc_byte(result, dw[byte_index*8+:8]);
     end
     return result;
   endfunction
 
-  // Register value after the sequence DW and every TLP DW of a frame
+  // Complement of the LCRC DW of a frame, which is what a nullified TLP
+  // carries. dws[0] is the sequence DW, of which only bits 15:0 are covered.
   function automatic bit [31:0] lcrc_register(input dw_q_t dws, input int count);
     bit [31:0] crc = 32'hFFFF_FFFF;
-    for (int index = 0; index < count; index++) begin
+    if (count > 0) begin
+      crc = lcrc_byte(crc, dws[0][15:8]);
+      crc = lcrc_byte(crc, dws[0][7:0]);
+    end
+    for (int index = 1; index < count; index++) begin
       crc = lcrc_update(crc, dws[index]);
     end
-    return crc;
+    return {crc[7:0], crc[15:8], crc[23:16], crc[31:24]};
   endfunction
 
+  // Bits 15:0 of the CRC lane of a DLLP, byte 4 in bits 15:8
   function automatic bit [15:0] dllp_crc16(input bit [31:0] body);
     bit [15:0] crc = 16'hFFFF;
     if (!crc_tables_ready) build_crc_tables();
     for (int byte_index = 3; byte_index >= 0; byte_index--) begin
-      crc = (crc << 8) ^ dcrc_table[crc[15:8] ^ body[byte_index*8+:8]];
+      crc = (crc >> 8) ^ dcrc_table[crc[7:0] ^ body[byte_index*8+:8]];
     end
-    return ~crc;
+    crc = ~crc;
+    return {crc[7:0], crc[15:8]};
+  endfunction
+
+  // Worked examples of the interface specification, and the sequence DW bits
+  // that no CRC covers
+  function automatic void check_crc_examples();
+    dw_q_t frame = {32'h0000_0000, 32'h4000_0001, 32'h0000_000F, 32'h1000_0000,
+                     32'h1234_5678};
+    bit [31:0] lcrc_dw;
+    bit [31:0] upper_dw;
+    bit [15:0] dllp_lane;
+
+    lcrc_dw   = ~lcrc_register(frame, frame.size());
+    frame[0]  = 32'hFFFF_0000;
+    upper_dw  = ~lcrc_register(frame, frame.size());
+    dllp_lane = dllp_crc16(32'h4010_0200);
+    if (lcrc_dw != 32'h4CCF_BC5C || upper_dw != lcrc_dw || dllp_lane != 16'h840D) begin
+      tb_error($sformatf("LCRC %08h (%08h with sequence bits 31:16 set) and DLLP CRC %04h, expected 4CCFBC5C and 840D",
+                         lcrc_dw, upper_dw, dllp_lane));
+      $fatal(1, "testbench CRC functions do not match the worked examples");
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -590,6 +622,7 @@ package gsw_tb_pkg;
   gsw_partner partners[NUM_PORTS];
 
   function automatic void build_env();
+    check_crc_examples();
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (phys[port] == null) phys[port] = new(port);
       if (partners[port] == null) partners[port] = new(port);

@@ -27,40 +27,65 @@ package gsw_dll_tb_pkg;
   // --------------------------------------------------------------------------
   // CRCs, written independently of the design packages
   // --------------------------------------------------------------------------
-  function automatic logic [31:0] crc32_dw(input logic [31:0] crc, input logic [31:0] dw);
+  // Bit-serial in the reflected form, each byte fed from bit 0. EDB88320 and
+  // D008 are 04C11DB7 and 100B with their bits reversed.
+  function automatic logic [31:0] crc32_byte(input logic [31:0] crc, input logic [7:0] data);
     logic [31:0] value;
     value = crc;
-    for (int i = 31; i >= 0; i--) begin
-      if (value[31] ^ dw[i]) begin
-        value = {value[30:0], 1'b0} ^ 32'h04C1_1DB7;
+    for (int i = 0; i < 8; i++) begin
+      if (value[0] ^ data[i]) begin
+        value = {1'b0, value[31:1]} ^ 32'hEDB8_8320;
       end else begin
-        value = {value[30:0], 1'b0};
+        value = {1'b0, value[31:1]};
       end
     end
     return value;
   endfunction
 
-  // Final LCRC register over the sequence DW and the TLP DWs
+  // Complement of the LCRC DW over the sequence DW (bits 15:0 only) and the
+  // TLP DWs, as a nullified TLP carries it
   function automatic logic [31:0] lcrc_register(input dw_q_t words);
     logic [31:0] value;
     value = 32'hFFFF_FFFF;
     foreach (words[i]) begin
-      value = crc32_dw(value, words[i]);
+      for (int byte_index = (i == 0) ? 1 : 3; byte_index >= 0; byte_index--) begin
+        value = crc32_byte(value, words[i][byte_index*8+:8]);
+      end
     end
-    return value;
+    return {value[7:0], value[15:8], value[23:16], value[31:24]};
   endfunction
 
+  // Bits 15:0 of the CRC lane, byte 4 in bits 15:8
   function automatic logic [15:0] crc16_body(input logic [31:0] body);
     logic [15:0] value;
     value = 16'hFFFF;
-    for (int i = 31; i >= 0; i--) begin
-      if (value[15] ^ body[i]) begin
-        value = {value[14:0], 1'b0} ^ 16'h100B;
-      end else begin
-        value = {value[14:0], 1'b0};
+    for (int byte_index = 3; byte_index >= 0; byte_index--) begin
+      for (int i = 0; i < 8; i++) begin
+        if (value[0] ^ body[byte_index*8+i]) begin
+          value = {1'b0, value[15:1]} ^ 16'hD008;
+        end else begin
+          value = {1'b0, value[15:1]};
+        end
       end
     end
-    return ~value;
+    value = ~value;
+    return {value[7:0], value[15:8]};
+  endfunction
+
+  // Worked examples of the interface specification; returns an empty string
+  // when both match
+  function automatic string crc_example_error();
+    dw_q_t       frame;
+    logic [31:0] lcrc_dw;
+    logic [15:0] dllp_lane;
+    frame     = {32'h0000_0000, 32'h4000_0001, 32'h0000_000F, 32'h1000_0000, 32'h1234_5678};
+    lcrc_dw   = ~lcrc_register(frame);
+    dllp_lane = crc16_body(32'h4010_0200);
+    if (lcrc_dw === 32'h4CCF_BC5C && dllp_lane === 16'h840D) begin
+      return "";
+    end
+    return $sformatf("CRC functions give LCRC %08h and DLLP CRC %04h, expected 4CCFBC5C and 840D",
+                     lcrc_dw, dllp_lane);
   endfunction
 
   // --------------------------------------------------------------------------

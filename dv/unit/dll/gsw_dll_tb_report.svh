@@ -11,6 +11,18 @@ endfunction
 
 `include "gsw_unit_verdict.svh"
 
+// CRC functions against the worked examples. The check waits 1 ns so that the
+// result line carries the test name read at time 0.
+initial begin
+  string problem;
+  #1ns;
+  problem = crc_example_error();
+  if (problem != "") begin
+    fail(problem);
+    report_verdict();
+  end
+end
+
 initial begin
   wait (cycle >= WATCHDOG_MAX);
   fail("watchdog expired");
