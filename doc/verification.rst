@@ -246,6 +246,10 @@ replay_timeout_nak_held    One write from port 0 to port 5 with its first transm
 dll_limits                 Ack latency and replay timer limits at two settings each
 rx_framing                 A DLLP slot marked on TLP lanes and a TLP started inside an open TLP,
                            each a Receiver Error, with the TLPs delivered
+link_crc_standard          The worked examples of :doc:`interface` 3.3: the MWr with sequence
+                           number 0 and LCRC DW 4CCFBC5C from port 0 is accepted without Nak or Bad
+                           TLP and leaves port 1 with the same LCRC DW, and every InitFC1 for P on
+                           VC0 of port 0 has the body 40100200 and the CRC lane 0000840D
 ========================== ===========================================================================
 
 5.2.4 Shared Buffer and Banks

@@ -305,6 +305,140 @@ task automatic test_dll_limits();
 endtask
 
 // ============================================================================
+// Link CRCs of the Base Specification
+// ============================================================================
+// The worked examples of the interface specification: the MWr with sequence
+// number 0 from port 0 to port 1, and the InitFC1 for P on VC0 of port 0
+localparam bit [31:0] EXAMPLE_ADDRESS = 32'h1000_0000;
+localparam bit [31:0] EXAMPLE_LCRC    = 32'h4CCF_BC5C;
+localparam bit [31:0] EXAMPLE_INITFC1 = 32'h4010_0200;
+localparam bit [31:0] EXAMPLE_CRC_DW  = 32'h0000_840D;
+localparam int        EXAMPLE_TARGET  = 1;
+
+// First TLP frame into port 0 (side 0) and out of the target port (side 1),
+// and the InitFC1 for P on VC0 sent by port 0
+bit        crc_watch;
+dw_q_t     crc_open[2];
+dw_q_t     crc_frame[2];
+int        initfc1_count;
+int        initfc1_wrong;
+bit [31:0] initfc1_body;
+bit [31:0] initfc1_crc_dw;
+
+always @(negedge clk) begin
+  phy_beat_t beat[2];
+  int        last;
+  if (crc_watch && rst_n === 1'b1) begin
+    beat[0] = phy_rx[0];
+    beat[1] = phy_tx_ready[EXAMPLE_TARGET] ? phy_tx[EXAMPLE_TARGET] : '0;
+    for (int side = 0; side < 2; side++) begin
+      if (beat[side].valid && crc_frame[side].size() == 0 &&
+          (beat[side].tlp_start || crc_open[side].size() != 0)) begin
+        if (beat[side].tlp_start) crc_open[side].delete();
+        last = beat[side].tlp_end ? int'(beat[side].end_lane) : LANES - 1;
+        for (int lane = 0; lane <= last; lane++) crc_open[side].push_back(beat[side].data[lane]);
+        if (beat[side].tlp_end) crc_frame[side] = crc_open[side];
+      end
+    end
+
+    if (phy_tx[0].valid && phy_tx_ready[0]) begin
+      for (int slot = 0; slot < DLLP_SLOTS; slot++) begin
+        if (phy_tx[0].dllp_valid[slot] && phy_tx[0].data[2*slot][31:24] == 8'h40) begin
+          initfc1_count++;
+          if (initfc1_count == 1) begin
+            initfc1_body   = phy_tx[0].data[2*slot];
+            initfc1_crc_dw = phy_tx[0].data[2*slot+1];
+          end
+          if (phy_tx[0].data[2*slot+1] != {16'h0000, dllp_crc16(phy_tx[0].data[2*slot])} ||
+              phy_tx[0].data[2*slot] != EXAMPLE_INITFC1 ||
+              phy_tx[0].data[2*slot+1] != EXAMPLE_CRC_DW) begin
+            initfc1_wrong++;
+          end
+        end
+      end
+    end
+  end
+end
+
+function automatic void check_example_frame(input string where, input dw_q_t frame);
+  dw_q_t expected = {32'h0000_0000, 32'h4000_0001, 32'h0000_000F, EXAMPLE_ADDRESS,
+                      32'h1234_5678, EXAMPLE_LCRC};
+  if (frame.size() != expected.size()) begin
+    tb_error($sformatf("%s: first TLP frame of %0d DWs, expected the example's %0d", where,
+                       frame.size(), expected.size()));
+    return;
+  end
+  foreach (expected[index]) begin
+    if (frame[index] != expected[index]) begin
+      tb_error($sformatf("%s: DW %0d of the first TLP frame is %08h, expected %08h", where,
+                         index, frame[index], expected[index]));
+    end
+  end
+endfunction
+
+// The MWr is the first TLP from port 0, so the windows are set through the
+// management interface rather than by configuration requests
+task automatic test_link_crc_standard();
+  gsw_tlp      write;
+  gsw_tlp      received;
+  logic [31:0] cor_status;
+  string       diff;
+  bit          ok;
+
+  crc_watch = 1'b1;
+  model_start();
+  wait_links_active('1, 20000, ok);
+
+  // Upstream and target windows over the example address
+  err_cfg_write(0, CFG_MEM_RANGE, mem_range(EXAMPLE_ADDRESS, WINDOW_SIZE), 4'hF);
+  err_cfg_write(0, CFG_COMMAND, 32'h0000_0006, 4'b0001);
+  err_cfg_write(EXAMPLE_TARGET, CFG_MEM_RANGE, mem_range(EXAMPLE_ADDRESS, WINDOW_SIZE), 4'hF);
+  err_cfg_write(EXAMPLE_TARGET, CFG_COMMAND, 32'h0000_0006, 4'b0001);
+
+  // The MWr with sequence number 0
+  if (partners[0].next_tx_seq != 0) begin
+    tb_error($sformatf("port 0 partner at sequence number %0d before the example",
+                       partners[0].next_tx_seq));
+  end
+  write = tlp_raw({32'h4000_0001, 32'h0000_000F, EXAMPLE_ADDRESS}, {32'h1234_5678});
+  partners[0].send(write);
+  wait_rx(EXAMPLE_TARGET, 4000, received);
+  if (received == null) begin
+    tb_error($sformatf("example MWr not delivered to port %0d", EXAMPLE_TARGET));
+  end else if (!write.compare(received, diff)) begin
+    tb_error($sformatf("example MWr at port %0d: %s", EXAMPLE_TARGET, diff));
+  end
+  model_close();
+  settle_errors();
+  crc_watch = 1'b0;
+
+  // Frames on the wire in and out
+  check_example_frame("port 0 receive", crc_frame[0]);
+  check_example_frame($sformatf("port %0d transmit", EXAMPLE_TARGET), crc_frame[1]);
+
+  // Accepted without Nak or Bad TLP
+  if (partners[0].naks_rcvd != 0 || partners[0].tx_replayed != 0) begin
+    tb_error($sformatf("port 0: %0d Naks and %0d replayed TLPs for the example MWr",
+                       partners[0].naks_rcvd, partners[0].tx_replayed));
+  end
+  axi_read(cfg_window(0, CFG_AER_COR_STS), cor_status);
+  if (cor_status[gsw_model_pkg::COR_BAD_TLP] || cor_status[gsw_model_pkg::COR_BAD_DLLP]) begin
+    tb_error($sformatf("bridge 0: Bad TLP or Bad DLLP logged (%08h)", cor_status));
+  end
+  check_err_regs(0);
+
+  // The switch's InitFC1 for P on VC0
+  $display("NOTE  port 0 sent %0d InitFC1 for P on VC0, the first %08h with CRC lane %08h",
+           initfc1_count, initfc1_body, initfc1_crc_dw);
+  if (initfc1_count == 0) begin
+    tb_error("port 0 sent no InitFC1 for P on VC0");
+  end else if (initfc1_wrong != 0) begin
+    tb_error($sformatf("port 0: %0d of %0d InitFC1 for P on VC0 differ from %08h with CRC lane %08h",
+                       initfc1_wrong, initfc1_count, EXAMPLE_INITFC1, EXAMPLE_CRC_DW));
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_dll_test(input string name, output bit found);
@@ -315,6 +449,7 @@ task automatic gsw_run_dll_test(input string name, output bit found);
     "replay_timeout_nak_held": `GSW_TEST(test_replay_timeout_nak_held())
     "dll_limits":              `GSW_TEST(test_dll_limits())
     "rx_framing":              `GSW_TEST(test_rx_framing())
+    "link_crc_standard":       `GSW_TEST(test_link_crc_standard())
     default:                   found = 1'b0;
   endcase
 endtask
