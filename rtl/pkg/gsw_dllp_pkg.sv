@@ -49,28 +49,51 @@ package gsw_dllp_pkg;
   localparam logic [15:0] DCRC_POLY = 16'h100B;
   localparam logic [15:0] DCRC_SEED = 16'hFFFF;
 
-  // One DW into the LCRC register, bit 31 first
+  // The LCRC starts at bit 15 of the sequence DW. This seed reaches LCRC_SEED
+  // after the 16 bits above it, which are fed as zero, so every DW of a TLP
+  // goes through the same matrices.
+  localparam logic [31:0] LCRC_SEQ_SEED = 32'h09B9_3859;
+
+  // Bytes of a DW in lane order, each with its bits reversed
+  function automatic dword_t reverse_bytes(input dword_t dw);
+    dword_t reversed;
+    for (int unsigned bit_index = 0; bit_index < DW_BITS; bit_index++) begin
+      reversed[bit_index] = dw[(bit_index & ~7) + 7 - (bit_index % 8)];
+    end
+    return reversed;
+  endfunction
+
+  // One DW into the LCRC register, byte 0 first and each byte from bit 0
   function automatic logic [31:0] lcrc_step(input logic [31:0] crc, input dword_t dw);
     logic [31:0] next;
+    logic [31:0] serial;
     logic        feedback;
-    next = crc;
+    next   = crc;
+    serial = reverse_bytes(dw);
     for (int bit_index = 31; bit_index >= 0; bit_index--) begin
-      feedback = next[31] ^ dw[bit_index];
+      feedback = next[31] ^ serial[bit_index];
       next     = {next[30:0], 1'b0} ^ (feedback ? LCRC_POLY : 32'h0);
     end
     return next;
   endfunction
 
-  // DLLP CRC over the four body bytes, byte 0 in bits 31:24
+  // LCRC DW as placed on its lane, from the register
+  function automatic dword_t lcrc_lane(input logic [31:0] crc);
+    return reverse_bytes(~crc);
+  endfunction
+
+  // DLLP CRC bytes 4 and 5 over the body, byte 0 in bits 31:24
   function automatic logic [15:0] dllp_crc(input dword_t body);
     logic [15:0] crc;
+    logic [31:0] serial;
     logic        feedback;
-    crc = DCRC_SEED;
+    crc    = DCRC_SEED;
+    serial = reverse_bytes(body);
     for (int bit_index = 31; bit_index >= 0; bit_index--) begin
-      feedback = crc[15] ^ body[bit_index];
+      feedback = crc[15] ^ serial[bit_index];
       crc      = {crc[14:0], 1'b0} ^ (feedback ? DCRC_POLY : 16'h0);
     end
-    return ~crc;
+    return 16'(reverse_bytes({16'h0000, ~crc}));
   endfunction
 
   // --------------------------------------------------------------------------

@@ -29,7 +29,8 @@ module gsw_dl_rx
 
   // Register contents at the end of a TLP, seen through crc_o of the LCRC
   // pipeline, which covers the LCRC DW as well as the TLP.
-  localparam logic [31:0] CRC_RESIDUE_GOOD = ~gsw_dllp_pkg::lcrc_step('0, '1);
+  localparam logic [31:0] CRC_RESIDUE_GOOD =
+      gsw_dllp_pkg::lcrc_lane(gsw_dllp_pkg::lcrc_step('0, '1));
   localparam logic [31:0] CRC_RESIDUE_NULL = '1;
 
   typedef enum logic [1:0] {

@@ -304,7 +304,7 @@ module gsw_dl_tx
   assign out_token = pipe_token_q[PIPE_STAGES-1];
   assign out_beat = pipe_beat_q[PIPE_STAGES-1];
 
-  // A nullified TLP carries the register itself, not its complement
+  // LCRC, inverted for a nullified TLP
   assign lcrc_dw = out_beat.nullify ? ~crc : crc;
 
   // An LCRC that does not fit after lane 7 is sent in a beat of its own

@@ -28,7 +28,7 @@ module gsw_dllp_rx
   always_comb begin
     for (int unsigned slot = 0; slot < DLLP_SLOTS; slot++) begin
       slot_present[slot] = enable_i && valid_i && dllp_valid_i[slot];
-      slot_good[slot]    = data_i[2*slot+1] == {16'h0000, dllp_crc(data_i[2*slot])};
+      slot_good[slot]    = data_i[2*slot+1][15:0] == dllp_crc(data_i[2*slot]);
       decoded[slot]      = dllp_decode(data_i[2*slot]);
       if (!(slot_present[slot] && slot_good[slot])) begin
         decoded[slot] = '0;

@@ -68,7 +68,7 @@ module gsw_lcrc32
   function automatic seed_table_t build_seed_table();
     seed_table_t table_out;
     logic [CRC_W-1:0] value;
-    value = LCRC_SEED;
+    value = LCRC_SEQ_SEED;
     for (int unsigned steps = 0; steps < LANES; steps++) begin
       value            = lcrc_step(value, '0);
       table_out[steps] = value;
@@ -85,8 +85,10 @@ module gsw_lcrc32
   // --------------------------------------------------------------------------
   // The covered lanes are moved up so that the last one sits in lane 7. The
   // zero lanes below them add nothing to a register that starts at zero, so
-  // one fixed matrix serves every end lane.
+  // one fixed matrix serves every end lane. Bits 31:16 of the sequence DW are
+  // covered by no CRC and enter as zero.
   lane_t                 last_lane;
+  beat_data_t            covered;
   logic  [BEAT_BITS-1:0] aligned;
   logic  [    CRC_W-1:0] data_part;
 
@@ -96,8 +98,15 @@ module gsw_lcrc32
   lane_t                 s1_last_lane_q;
   logic  [    CRC_W-1:0] s1_data_part_q;
 
+  always_comb begin
+    covered = data_i;
+    if (sop_i) begin
+      covered[0][DW_BITS-1:16] = '0;
+    end
+  end
+
   assign last_lane = eop_i ? eop_lane_i : lane_t'(LANES - 1);
-  assign aligned   = BEAT_BITS'(data_i) << (DW_BITS * 32'(LANE_W'(LANES - 1) - last_lane));
+  assign aligned   = BEAT_BITS'(covered) << (DW_BITS * 32'(LANE_W'(LANES - 1) - last_lane));
 
   always_comb begin
     for (int unsigned row = 0; row < CRC_W; row++) begin
@@ -160,7 +169,7 @@ module gsw_lcrc32
 
   assign valid_o = s2_valid_q;
   assign eop_o   = s2_valid_q && s2_eop_q;
-  assign crc_o   = ~crc_q;
+  assign crc_o   = lcrc_lane(crc_q);
 
   // --------------------------------------------------------------------------
   // Assertions
