@@ -555,6 +555,7 @@ module gsw_dl_tx
     .dllp_enable_i   (dllp_enable_q),
     .push_i          (framed_push),
     .beat_i          (framed),
+    .lcrc_i          (crc),
     .count_o         (out_count),
     .acknak_valid_i  (acknak_valid_i),
     .acknak_nak_i    (acknak_nak_i),

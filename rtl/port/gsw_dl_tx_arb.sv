@@ -18,9 +18,10 @@ module gsw_dl_tx_arb
   input logic start_ok_i,
   input logic dllp_enable_i,
 
-  // Framed TLP beats, LCRC in place
+  // Framed TLP beats, LCRC in place, and the running LCRC after each beat
   input  logic                  push_i,
   input  phy_beat_t             beat_i,
+  input  dword_t                lcrc_i,
   output logic      [CNT_W-1:0] count_o,
 
   // DLLP requests
@@ -45,29 +46,40 @@ module gsw_dl_tx_arb
 
   localparam int unsigned SLOT_W = $clog2(DLLP_SLOTS + 1);
 
+  typedef struct packed {
+    phy_beat_t beat;
+    dword_t    lcrc;
+  } queued_t;
+
   // --------------------------------------------------------------------------
   // Beat queue
   // --------------------------------------------------------------------------
+  queued_t   tail_entry;
+  queued_t   head_entry;
   phy_beat_t head;
   logic      head_empty;
   logic      head_pop;
   logic      fifo_full;
 
+  assign tail_entry = '{beat: beat_i, lcrc: lcrc_i};
+
   gsw_fifo #(
     .DEPTH(DEPTH),
-    .T    (phy_beat_t)
+    .T    (queued_t)
   ) u_fifo (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .flush_i(flush_i),
     .push_i (push_i),
-    .data_i (beat_i),
+    .data_i (tail_entry),
     .full_o (fifo_full),
     .pop_i  (head_pop),
-    .data_o (head),
+    .data_o (head_entry),
     .empty_o(head_empty),
     .count_o(count_o)
   );
+
+  assign head = head_entry.beat;
 
   // --------------------------------------------------------------------------
   // Slot planning
@@ -90,6 +102,7 @@ module gsw_dl_tx_arb
   logic                   load;
   logic                   link_low_q;
   logic                   withdraw;
+  dword_t                 sent_lcrc_q;
   phy_beat_t              next_beat;
   phy_beat_t              out_q;
 
@@ -146,11 +159,12 @@ module gsw_dl_tx_arb
   always_comb begin
     next_beat = '0;
     if (terminate) begin
-      // A TLP cut by a link drop is closed as nullified
+      // A TLP cut by a hold is closed as nullified, over the beats already loaded
       next_beat.valid    = 1'b1;
       next_beat.tlp_end  = 1'b1;
       next_beat.nullify  = 1'b1;
       next_beat.end_lane = '0;
+      next_beat.data[0]  = ~sent_lcrc_q;
     end else begin
       if (use_head) begin
         next_beat            = head;
@@ -196,6 +210,12 @@ module gsw_dl_tx_arb
       end else if (load && next_beat.valid && next_beat.tlp_start) begin
         stream_open_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_pop) begin
+      sent_lcrc_q <= head_entry.lcrc;
     end
   end
 
