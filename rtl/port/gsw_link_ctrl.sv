@@ -403,12 +403,17 @@ module gsw_link_ctrl
   // UpdateFC timer
   // --------------------------------------------------------------------------
   // On expiry every initialized class is refreshed, whether or not credits
-  // wait, so that a lost UpdateFC is repaired.
+  // wait, so that a lost UpdateFC is repaired. A new round starts only once
+  // every class of the last one has been sent, because the pick favours the
+  // lowest class and a limit shorter than a round would otherwise starve the
+  // others.
   logic [TIMER_W-1:0]                  timer_q;
   logic                                timer_expired;
+  logic                                round_open;
   logic [NUM_VCS-1:0][NUM_CLASSES-1:0] refresh_q;
 
   assign timer_expired = timer_q >= updatefc_limit_i;
+  assign round_open    = |refresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,7 +429,7 @@ module gsw_link_ctrl
         for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
           if (fc_state_q[vc] != FC_DONE) begin
             refresh_q[vc][cls] <= 1'b0;
-          end else if (dl_state_q == DL_ACTIVE && timer_expired) begin
+          end else if (dl_state_q == DL_ACTIVE && timer_expired && !round_open) begin
             refresh_q[vc][cls] <= 1'b1;
           end else if (sent[vc][cls]) begin
             refresh_q[vc][cls] <= 1'b0;
