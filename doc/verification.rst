@@ -218,6 +218,11 @@ fc_init_sets               Order of the InitFC1, InitFC2 and UpdateFC sets each 
 credit_example_sources     One-DW reads from the seven drives to a host that advertises 0x66
                            non-posted header credits. Request 102 leaves and request 103 waits
                            for the UpdateFC
+updatefc_limit_one         Three one-DW reads from port 3 to the host under UPDATEFC_LIMIT 2 and
+                           then six times under 1. The non-posted header credits must be restored
+                           at the partner within the limit plus 64 cycles of the host receiving
+                           the last read. Random traffic on every port then runs under limit 1,
+                           and every partner must see the full advertisement once it drains
 ========================== ===========================================================================
 
 5.2.3 Data Link Layer and Replay

@@ -299,6 +299,79 @@ task automatic test_credit_example_sources();
 endtask
 
 // ============================================================================
+// UpdateFC timer at short limits
+// ============================================================================
+// The partner of port 3 sends three one-DW reads to the host, fewer
+// non-posted header credits than any threshold, so only the UpdateFC timer
+// returns them. A read's credit comes back by the time the read leaves, which
+// is before the host's partner receives it. The UpdateFC must then follow
+// within the limit, plus UPDATEFC_SLACK cycles for the credit return, the
+// other types served in turn and the DLLP slots of the PHY.
+localparam logic [15:0] AXI_UPDATEFC_LIMIT = 16'h0018;
+localparam int          UPDATEFC_PORT      = 3;
+localparam int          UPDATEFC_READS     = 3;
+localparam int          UPDATEFC_SLACK     = 64;
+
+task automatic updatefc_case(input int limit);
+  longint unsigned received_start;
+  longint          arrived;
+  longint          restored;
+  int              room;
+  int              full;
+
+  axi_write(AXI_UPDATEFC_LIMIT, 32'(limit));
+  settle(20000);
+  wait_cycles(400);
+  full           = partners[UPDATEFC_PORT].init_hdr[0][int'(CLASS_NP)];
+  received_start = partners[0].rx_tlps;
+  for (int index = 0; index < UPDATEFC_READS; index++) begin
+    partners[UPDATEFC_PORT].send(make_read(UPDATEFC_PORT, 0, 1));
+  end
+
+  arrived  = -1;
+  restored = -1;
+  repeat (4000) begin
+    @(posedge clk);
+    room = (partners[UPDATEFC_PORT].cl_hdr[0][int'(CLASS_NP)] -
+            partners[UPDATEFC_PORT].cc_hdr[0][int'(CLASS_NP)]) & 'hFF;
+    if (arrived < 0 && partners[0].rx_tlps - received_start >= UPDATEFC_READS) begin
+      arrived = longint'(cycle);
+    end
+    if (arrived >= 0 && partners[UPDATEFC_PORT].tx_q.size() == 0 && room == full) begin
+      restored = longint'(cycle);
+      break;
+    end
+    if (arrived >= 0 && longint'(cycle) - arrived > limit + 2 * UPDATEFC_SLACK) break;
+  end
+
+  $display("NOTE  UPDATEFC_LIMIT %0d: non-posted credits restored %0d cycles after the last read arrived",
+           limit, (restored < 0) ? -1 : restored - arrived);
+  if (arrived < 0) begin
+    tb_error($sformatf("UPDATEFC_LIMIT %0d: the host received %0d of %0d reads", limit,
+                       partners[0].rx_tlps - received_start, UPDATEFC_READS));
+  end else if (restored < 0 || restored - arrived > limit + UPDATEFC_SLACK) begin
+    tb_error($sformatf("UPDATEFC_LIMIT %0d: %0d of %0d non-posted header credits at port %0d after %0d cycles, bound %0d",
+                       limit, room, full, UPDATEFC_PORT, longint'(cycle) - arrived,
+                       limit + UPDATEFC_SLACK));
+  end
+  settle(20000);
+endtask
+
+task automatic test_updatefc_limit_one();
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  updatefc_case(2);
+  for (int round = 0; round < 6; round++) updatefc_case(1);
+
+  // Traffic on every port under the shortest limit
+  random_traffic(1200, 40);
+  model_close(60000);
+  check_credits_restored();
+  axi_write(AXI_UPDATEFC_LIMIT, 32'h0000_00C8);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_credit_test(input string name, output bit found);
@@ -310,6 +383,7 @@ task automatic gsw_run_credit_test(input string name, output bit found);
     "fc_init_sets":           `GSW_TEST(test_fc_init_sets())
     "fc_init1_mismatch":      `GSW_TEST(test_fc_init1_mismatch())
     "credit_example_sources": `GSW_TEST(test_credit_example_sources())
+    "updatefc_limit_one":     `GSW_TEST(test_updatefc_limit_one())
     default:                  found = 1'b0;
   endcase
 endtask

@@ -201,8 +201,7 @@ endtask
 // ============================================================================
 // Counters and COUNTER_CLEAR
 // ============================================================================
-localparam logic [15:0] AXI_ACKNAK_LIMIT   = 16'h0010;
-localparam logic [15:0] AXI_UPDATEFC_LIMIT = 16'h0018;
+localparam logic [15:0] AXI_ACKNAK_LIMIT = 16'h0010;
 
 // ============================================================================
 // Data link timer limits
