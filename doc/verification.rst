@@ -246,6 +246,12 @@ replay_timeout_nak_held    One write from port 0 to port 5 with its first transm
 dll_limits                 Ack latency and replay timer limits at two settings each
 rx_framing                 A DLLP slot marked on TLP lanes and a TLP started inside an open TLP,
                            each a Receiver Error, with the TLPs delivered
+hold_nullify_lcrc          Link Disable and then containment of bridge 5, 0 to 60 cycles after a
+                           512-byte write from port 0 starts on the wire to a PHY that takes one
+                           beat in five and keeps LinkUp high for 600 cycles after the hold. Each
+                           hold must close the TLP with ``nullify`` set and the LCRC register over
+                           the DWs the PHY took (:doc:`interface` 3.3), which the partner
+                           discards silently
 ========================== ===========================================================================
 
 5.2.4 Shared Buffer and Banks

@@ -24,6 +24,11 @@ class gsw_phy_ctl;
   int unsigned down_cycles;
   bit          hold_down;
 
+  // LinkUp stays high for disable_lag cycles after link_disable_i rises, as a
+  // PHY does while it takes the link to Disabled. The switch then closes a TLP
+  // in flight on a live link, where the partner and the link checker see it.
+  int unsigned disable_lag;
+
   // --------------------------------------------------------------------------
   // Fault requests
   // --------------------------------------------------------------------------

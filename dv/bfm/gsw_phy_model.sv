@@ -35,6 +35,8 @@ module gsw_phy_model
   bit          up;
   bit          was_up;
   int unsigned low_run;
+  int unsigned disable_timer;
+  bit          disable_wait;
   bit          forward_q;
   bit          retrain_q;
 
@@ -121,6 +123,7 @@ module gsw_phy_model
       tx_stalled_q      = 1'b0;
       retrain_q         = 1'b0;
       low_run           = 0;
+      disable_timer     = 0;
       hold_phase        = HOLD_IDLE;
       tx_gap_left       = 0;
       link_up_o         <= 1'b0;
@@ -141,7 +144,10 @@ module gsw_phy_model
       // LinkUp, and how long the switch has seen it low
       was_up  = up;
       low_run = was_up ? 0 : low_run + 1;
-      if (link_disable_i === 1'b1 || ctl.hold_down || ctl.down_cycles != 0) begin
+      disable_wait = link_disable_i === 1'b1 && up && disable_timer < ctl.disable_lag;
+      if (link_disable_i !== 1'b1) disable_timer = 0;
+      else if (disable_wait) disable_timer++;
+      if ((link_disable_i === 1'b1 && !disable_wait) || ctl.hold_down || ctl.down_cycles != 0) begin
         if (ctl.down_cycles != 0) ctl.down_cycles--;
         if (up) ctl.link_drops++;
         up       = 1'b0;

@@ -304,6 +304,80 @@ task automatic test_dll_limits();
 endtask
 
 // ============================================================================
+// TLP closed by a hold
+// ============================================================================
+// Port 0 streams 512-byte writes to port 5, whose PHY takes one beat in five
+// and keeps LinkUp high for a while after link_disable_o rises. Link Disable
+// or containment of bridge 5 lands a chosen number of cycles into a TLP, which
+// the switch must close with nullify set and the LCRC register over the DWs
+// the PHY took. The partner and the link checker both check that LCRC.
+localparam int HOLD_PORT     = 5;
+localparam int HOLD_LAG      = 600;
+localparam int HOLD_WRITES   = 6;
+localparam int HOLD_DELAYS[] = '{0, 9, 23, 41, 60};
+
+task automatic hold_round(input bit contain, input int delay);
+  localparam int          CFG_LINK_CONTROL = 'h50;
+  localparam logic [31:0] LINK_DISABLE     = 32'h0000_0010;
+  longint unsigned nullified_start;
+  longint unsigned bad_start;
+  bit              ok;
+
+  nullified_start = partners[HOLD_PORT].rx_nullified;
+  bad_start       = partners[HOLD_PORT].rx_bad_lcrc;
+  if (contain) set_dpc(HOLD_PORT, 2'b01, 1'b0);
+  for (int index = 0; index < HOLD_WRITES; index++) begin
+    partners[0].send(make_write(0, HOLD_PORT, 128));
+  end
+
+  // Hold a chosen number of cycles after the start of a TLP on the wire
+  wait_cycles(200);
+  while (model_env.tx_in_tlp[HOLD_PORT]) @(posedge clk);
+  wait_until_tx_busy(HOLD_PORT, 5000);
+  wait_cycles(delay);
+  if (contain) send_next(HOLD_PORT, bad_length_write(HOLD_PORT, 0));
+  else err_cfg_write(HOLD_PORT, CFG_LINK_CONTROL, LINK_DISABLE, 4'b0001);
+  repeat (2000) begin
+    if (link_disable[HOLD_PORT] === 1'b1) break;
+    @(posedge clk);
+  end
+  if (link_disable[HOLD_PORT] !== 1'b1) tb_error($sformatf("port %0d not held", HOLD_PORT));
+  while (phys[HOLD_PORT].link_up) @(posedge clk);
+
+  $display("NOTE  %s after %0d cycles: %0d nullified TLPs at the partner",
+           contain ? "containment" : "Link Disable", delay,
+           partners[HOLD_PORT].rx_nullified - nullified_start);
+  if (partners[HOLD_PORT].rx_nullified == nullified_start) begin
+    tb_error($sformatf("%s after %0d cycles closed no TLP on the wire",
+                       contain ? "containment" : "Link Disable", delay));
+  end
+  if (partners[HOLD_PORT].rx_bad_lcrc != bad_start) begin
+    tb_error($sformatf("%s after %0d cycles: %0d TLPs with a bad LCRC",
+                       contain ? "containment" : "Link Disable", delay,
+                       partners[HOLD_PORT].rx_bad_lcrc - bad_start));
+  end
+
+  // Release and relink
+  if (contain) release_dpc(HOLD_PORT);
+  else err_cfg_write(HOLD_PORT, CFG_LINK_CONTROL, 32'h0, 4'b0001);
+  wait_links_active('1, 20000, ok);
+  settle_errors();
+endtask
+
+task automatic test_hold_nullify_lcrc();
+  bring_up();
+  keep_received(1'b0);
+  phys[HOLD_PORT].rate_num    = phys[HOLD_PORT].rate_den / 5;
+  phys[HOLD_PORT].disable_lag = HOLD_LAG;
+  for (int cause = 0; cause < 2; cause++) begin
+    foreach (HOLD_DELAYS[index]) hold_round(cause[0], HOLD_DELAYS[index]);
+  end
+  phys[HOLD_PORT].set_rate(1'b0);
+  random_traffic(200, 20);
+  model_close(60000);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_dll_test(input string name, output bit found);
@@ -314,6 +388,7 @@ task automatic gsw_run_dll_test(input string name, output bit found);
     "replay_timeout_nak_held": `GSW_TEST(test_replay_timeout_nak_held())
     "dll_limits":              `GSW_TEST(test_dll_limits())
     "rx_framing":              `GSW_TEST(test_rx_framing())
+    "hold_nullify_lcrc":       `GSW_TEST(test_hold_nullify_lcrc())
     default:                   found = 1'b0;
   endcase
 endtask
