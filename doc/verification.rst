@@ -479,6 +479,14 @@ empty_port_stream          One-DW writes stream to ports 5 and 4 while each is c
                            released, and later loses LinkUp. The release and the end of the wait
                            after the fall are held to the bound of :doc:`interface` 3.7 for the
                            old writes still held
+err_cor_upstream_down      60 ERR_COR from port 4, each with its own requester ID, forwarded with
+                           Bridge Control SERR# Enable set on bridges 4 and 0, then LinkUp of port
+                           0 falls 20 to 200 cycles after the last is sent, in seven rounds with
+                           free posted credits at port 0 and seven with four slowly returned
+                           ones. No assertion may fire, no message may leave twice, and the
+                           messages forwarded and counted in INT_UP_DROP and INT_ERR_FWD_DROP
+                           must make up the 60, less at most 16 lost in the transmit path of
+                           port 0 (:doc:`interface` 3.6.5)
 ========================== ===========================================================================
 
 5.2.8 Interrupts, Hot-Plug and Messages

@@ -1017,6 +1017,114 @@ task automatic test_empty_port_stream();
 endtask
 
 // ============================================================================
+// Forwarded ERR_COR when port 0 goes down
+// ============================================================================
+// Sixty ERR_COR from below port 4, each with its own requester ID, are
+// forwarded with SERR# Enable set on bridges 4 and 0, and LinkUp of port 0
+// falls a swept number of cycles after the last of them was sent. Every
+// message must leave port 0 once or be counted in INT_UP_DROP or
+// INT_ERR_FWD_DROP, and no assertion may fire. Half the rounds run with four
+// slowly returned posted credits at port 0, so that messages queue up there.
+localparam logic [15:0] AXI_INT_UP_DROP = 16'h0050;
+localparam int          COR_PORT        = 4;
+localparam int          COR_BURST       = 60;
+localparam int          COR_DELAYS[]    = '{20, 35, 50, 70, 100, 140, 200};
+
+task automatic cor_upstream_credits(input bit slow);
+  partners[0].set_credits(0, CLASS_P, slow ? 4 : 64, slow ? 64 : 512);
+  partners[0].release_delay = slow ? 40 : 4;
+endtask
+
+task automatic cor_down_round(input int delay, input bit slow, input bit next_slow);
+  gsw_model_pkg::gsw_ref_tlp found[$];
+  bit [31:0] up_before;
+  bit [31:0] fwd_before;
+  bit [31:0] up_drops;
+  bit [31:0] fwd_drops;
+  int        copies[bit [15:0]];
+  int        forwarded;
+  int        accounted;
+  int        mark;
+  bit        ok;
+
+  set_bridge_serr(COR_PORT, 1'b1);
+  set_bridge_serr(0, 1'b1);
+  axi_read(AXI_INT_UP_DROP, up_before);
+  axi_read(AXI_INT_FWD_DROP, fwd_before);
+  mark = model_env.egress_log[0].size();
+
+  for (int index = 0; index < COR_BURST; index++) begin
+    partners[COR_PORT].send(tlp_message(gsw_model_pkg::MSG_ERR_COR, ROUTE_TO_RC,
+                                        {port_bus(COR_PORT), 8'(index)}));
+  end
+  while (partners[COR_PORT].tx_q.size() != 0 || partners[COR_PORT].tx_frame_active) begin
+    @(posedge clk);
+  end
+  wait_cycles(delay);
+
+  // The model keeps no queue depths, so the burst is judged here by the counters
+  foreach (model_env.sb.pending[0][index]) begin
+    gsw_model_pkg::gsw_ref_tlp owed;
+    owed = model_env.sb.pending[0][index];
+    if (owed.src == gsw_model_pkg::SRC_INTERNAL && owed.is_msg() &&
+        owed.requester_id()[15:8] == port_bus(COR_PORT)) begin
+      owed.optional = 1'b1;
+    end
+  end
+
+  cor_upstream_credits(next_slow);
+  phys[0].link_down(400);
+  wait_cycles(1000);
+  wait_links_active('1, 40000, ok);
+  if (!ok) return;
+  axi_read(AXI_INT_UP_DROP, up_drops);
+  axi_read(AXI_INT_FWD_DROP, fwd_drops);
+  up_drops  -= up_before;
+  fwd_drops -= fwd_before;
+
+  upstream_messages(mark, gsw_model_pkg::MSG_ERR_COR, gsw_model_pkg::MSG_ERR_COR, found);
+  forwarded = 0;
+  foreach (found[index]) begin
+    if (found[index].requester_id()[15:8] == port_bus(COR_PORT)) begin
+      forwarded++;
+      copies[found[index].requester_id()]++;
+      if (copies[found[index].requester_id()] == 2) begin
+        tb_error($sformatf("ERR_COR of %04h forwarded twice", found[index].requester_id()));
+      end
+    end
+  end
+  $display("NOTE  fall %0d cycles after the burst%s: %0d forwarded, INT_UP_DROP %0d, INT_ERR_FWD_DROP %0d, %0d unaccounted",
+           delay, slow ? ", slow credits" : "", forwarded, up_drops, fwd_drops,
+           COR_BURST - forwarded - int'(up_drops) - int'(fwd_drops));
+  // Messages that the transmit path of port 0 had taken when LinkUp fell are
+  // lost uncounted, and the path holds at most PATH_BEATS one-beat messages
+  accounted = forwarded + int'(up_drops) + int'(fwd_drops);
+  if (accounted > COR_BURST || accounted < COR_BURST - gsw_model_pkg::PATH_BEATS) begin
+    tb_error($sformatf("fall %0d cycles after the burst: %0d forwarded, %0d and %0d counted, of %0d",
+                       delay, forwarded, up_drops, fwd_drops, COR_BURST));
+  end
+
+  partners[0].rx_q.delete();
+  enumerate_full();
+endtask
+
+task automatic test_err_cor_upstream_down();
+  cor_upstream_credits(1'b0);
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  for (int mode = 0; mode < 2; mode++) begin
+    foreach (COR_DELAYS[index]) begin
+      bit last;
+      last = index == COR_DELAYS.size() - 1;
+      cor_down_round(COR_DELAYS[index], mode[0], last ? !mode[0] : mode[0]);
+    end
+  end
+  random_traffic(200, 20);
+  model_close(60000);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_err_test(input string name, output bit found);
@@ -1033,6 +1141,7 @@ task automatic gsw_run_err_test(input string name, output bit found);
     "err_fwd_full":      `GSW_TEST(test_err_fwd_full())
     "dpc_release_wait":  `GSW_TEST(test_dpc_release_wait())
     "empty_port_stream": `GSW_TEST(test_empty_port_stream())
+    "err_cor_upstream_down": `GSW_TEST(test_err_cor_upstream_down())
     default:             found = 1'b0;
   endcase
 endtask
