@@ -218,6 +218,11 @@ fc_init_sets               Order of the InitFC1, InitFC2 and UpdateFC sets each 
 credit_example_sources     One-DW reads from the seven drives to a host that advertises 0x66
                            non-posted header credits. Request 102 leaves and request 103 waits
                            for the UpdateFC
+updatefc_limit_one         Three one-DW reads from port 3 to the host under UPDATEFC_LIMIT 2 and
+                           then six times under 1. The non-posted header credits must be restored
+                           at the partner within the limit plus 64 cycles of the host receiving
+                           the last read. Random traffic on every port then runs under limit 1,
+                           and every partner must see the full advertisement once it drains
 ========================== ===========================================================================
 
 5.2.3 Data Link Layer and Replay
@@ -241,6 +246,12 @@ replay_timeout_nak_held    One write from port 0 to port 5 with its first transm
 dll_limits                 Ack latency and replay timer limits at two settings each
 rx_framing                 A DLLP slot marked on TLP lanes and a TLP started inside an open TLP,
                            each a Receiver Error, with the TLPs delivered
+hold_nullify_lcrc          Link Disable and then containment of bridge 5, 0 to 60 cycles after a
+                           512-byte write from port 0 starts on the wire to a PHY that takes one
+                           beat in five and keeps LinkUp high for 600 cycles after the hold. Each
+                           hold must close the TLP with ``nullify`` set and the LCRC register over
+                           the DWs the PHY took (:doc:`interface` 3.3), which the partner
+                           discards silently
 ========================== ===========================================================================
 
 5.2.4 Shared Buffer and Banks
@@ -468,6 +479,14 @@ empty_port_stream          One-DW writes stream to ports 5 and 4 while each is c
                            released, and later loses LinkUp. The release and the end of the wait
                            after the fall are held to the bound of :doc:`interface` 3.7 for the
                            old writes still held
+err_cor_upstream_down      60 ERR_COR from port 4, each with its own requester ID, forwarded with
+                           Bridge Control SERR# Enable set on bridges 4 and 0, then LinkUp of port
+                           0 falls 20 to 200 cycles after the last is sent, in seven rounds with
+                           free posted credits at port 0 and seven with four slowly returned
+                           ones. No assertion may fire, no message may leave twice, and the
+                           messages forwarded and counted in INT_UP_DROP and INT_ERR_FWD_DROP
+                           must make up the 60, less at most 16 lost in the transmit path of
+                           port 0 (:doc:`interface` 3.6.5)
 ========================== ===========================================================================
 
 5.2.8 Interrupts, Hot-Plug and Messages
