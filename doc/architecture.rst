@@ -437,6 +437,12 @@ Received) goes back to pending. TLPs still buffered from the old link return
 their credits to pending as they leave. A new link is therefore never offered
 credits without buffer behind them.
 
+At each expiry of the UpdateFC timer every initialized type is marked for a
+refresh, so that a lost UpdateFC is repaired. The routine pick takes the lowest
+VC and type first. A new round of refreshes is therefore marked only once every
+type of the last round has been sent, and a limit shorter than a round still
+reaches every type.
+
 A TLP that passes its LCRC is moved to the shared pool when the pool has room,
 and its data credits are returned at once. Its header credit is returned at once
 only when it has no data or its data went to the shared pool, and only while
@@ -1005,6 +1011,14 @@ state and schedules no Ack or Nak. The port stays in DL_Inactive for at least 8
 cycles, so these verdicts reach the credit counters before the next FC init. A
 TLP still being received when the link leaves is cut off and discarded.
 
+The LCRC pipeline takes a whole beat in a cycle through fixed matrices built
+from the one-DW step, which feeds each byte from bit 0. At a TLP start the
+register is loaded with ``09B93859`` and bits 31:16 of the sequence DW enter as
+zero. That seed becomes ``FFFFFFFF`` after those 16 bits, so the sequence DW
+passes through the same matrices as every other DW. The pipeline gives the
+complemented register with the bits of each byte reversed, which is the LCRC
+DW as it is placed on its lane.
+
 The transmit DLL stores each TLP in an 8 KiB replay RAM (256 words of 32
 bytes), packed DW by DW so that the RAM holds 1 us of traffic at full rate. A
 partial word waits in a staging register, and replay realigns each TLP to lane
@@ -1027,6 +1041,11 @@ be withdrawn. The open TLP is not closed by a nullified end, because the PHY
 drops what it takes while LinkUp is low. An assertion in the register checks
 that nothing is offered after a withdrawal, and one in the port checks that
 nothing is offered when LinkUp rises again in DL_Inactive.
+
+The beat queue in front of that register carries, beside each beat, the LCRC
+register over the beat and all beats of the TLP before it. When a hold closes an
+open TLP, the closing beat holds the complement of the LCRC of the last beat
+loaded, which is the LCRC over the DWs the PHY has taken.
 
 1.8 Internal Function
 =====================
