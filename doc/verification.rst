@@ -49,6 +49,11 @@ Link checker               LCRC, sequence numbers and the partner's credit limit
 Watchdog                   Fails a test after a bound of cycles
 ========================== ==================================================================
 
+The partners, the link checker and the root-complex adapter compute the LCRC
+and DLLP CRC with testbench functions of their own, not the design's. These
+are checked against the worked examples of :doc:`interface` 3.3 when a run
+starts, and a mismatch ends the run at once.
+
 The reference model takes the expiry of a port's replay timer from its
 transmit stream, because the specification gives the timer's limit but leaves
 the moment of expiry to the timing of the partner's Acks. A resent TLP that does
@@ -250,6 +255,11 @@ discard_credits            Port 0 receives malformed writes (Length 129 with 129
                            prefixed writes, reads and completions on both VCs. Once idle, the port
                            offers exactly its initial advertisement of every type and VC, never
                            more at any cycle, and traffic of the type still flows
+updatefc_limit_one         Three one-DW reads from port 3 to the host under UPDATEFC_LIMIT 2 and
+                           then six times under 1. The non-posted header credits must be restored
+                           at the partner within the limit plus 64 cycles of the host receiving
+                           the last read. Random traffic on every port then runs under limit 1,
+                           and every partner must see the full advertisement once it drains
 ========================== ===========================================================================
 
 5.2.3 Data Link Layer and Replay
@@ -273,6 +283,16 @@ replay_timeout_nak_held    One write from port 0 to port 5 with its first transm
 dll_limits                 Ack latency and replay timer limits at two settings each
 rx_framing                 A DLLP slot marked on TLP lanes and a TLP started inside an open TLP,
                            each a Receiver Error, with the TLPs delivered
+link_crc_standard          The worked examples of :doc:`interface` 3.3: the MWr with sequence
+                           number 0 and LCRC DW 4CCFBC5C from port 0 is accepted without Nak or Bad
+                           TLP and leaves port 1 with the same LCRC DW, and every InitFC1 for P on
+                           VC0 of port 0 has the body 40100200 and the CRC lane 0000840D
+hold_nullify_lcrc          Link Disable and then containment of bridge 5, 0 to 60 cycles after a
+                           512-byte write from port 0 starts on the wire to a PHY that takes one
+                           beat in five and keeps LinkUp high for 600 cycles after the hold. Each
+                           hold must close the TLP with ``nullify`` set and the LCRC register over
+                           the DWs the PHY took (:doc:`interface` 3.3), which the partner
+                           discards silently
 ========================== ===========================================================================
 
 5.2.4 Shared Buffer and Banks
@@ -505,6 +525,14 @@ err_serr_both              ERR_COR, ERR_NONFATAL and ERR_FATAL from ports 2 and 
                            the four settings of Bridge Control SERR# Enable of their bridge and
                            bridge 0. Forwarded only with both set, otherwise counted in
                            INT_ERR_FWD_DROP
+err_cor_upstream_down      60 ERR_COR from port 4, each with its own requester ID, forwarded with
+                           Bridge Control SERR# Enable set on bridges 4 and 0, then LinkUp of port
+                           0 falls 20 to 200 cycles after the last is sent, in seven rounds with
+                           free posted credits at port 0 and seven with four slowly returned
+                           ones. No assertion may fire, no message may leave twice, and the
+                           messages forwarded and counted in INT_UP_DROP and INT_ERR_FWD_DROP
+                           must make up the 60, less at most 16 lost in the transmit path of
+                           port 0 (:doc:`interface` 3.6.5)
 ========================== ===========================================================================
 
 5.2.8 Interrupts, Hot-Plug and Messages
@@ -627,10 +655,10 @@ of its memory endpoints on ports 2 and 5. It runs in the simulator through
 cocotb 2.1 and is listed in ``dv/cocotb/tests.list``. The root complex and the
 endpoints keep their own data link layers (sequence numbers, Ack and flow
 control). A thin adapter in ``dv/cocotb/gsw_phy_link.py`` frames their packets
-onto the beat interface of :doc:`interface` 3.3 with this design's LCRC and
-DLLP CRC, and parses the beats the switch sends back, so the switch's own data
-link layer is never bypassed. The harness ``dv/cocotb/tb_cocotb.sv`` paces
-transmit ready at about the x4 Gen4 rate and takes LinkUp low while
+onto the beat interface of :doc:`interface` 3.3 with the Base Specification's
+LCRC and DLLP CRC, and parses the beats the switch sends back, so the switch's
+own data link layer is never bypassed. The harness ``dv/cocotb/tb_cocotb.sv``
+paces transmit ready at about the x4 Gen4 rate and takes LinkUp low while
 ``link_disable_o`` is asserted.
 
 The root complex enumerates the switch and both endpoints, assigns bus numbers
