@@ -47,6 +47,11 @@ Link checker               LCRC, sequence numbers and the partner's credit limit
 Watchdog                   Fails a test after a bound of cycles
 ========================== ==================================================================
 
+The partners, the link checker and the root-complex adapter compute the LCRC
+and DLLP CRC with testbench functions of their own, not the design's. These
+are checked against the worked examples of :doc:`interface` 3.3 when a run
+starts, and a mismatch ends the run at once.
+
 The reference model takes the expiry of a port's replay timer from its
 transmit stream, because the specification gives the timer's limit but leaves
 the moment of expiry to the timing of the partner's Acks. A resent TLP that does
@@ -246,6 +251,10 @@ replay_timeout_nak_held    One write from port 0 to port 5 with its first transm
 dll_limits                 Ack latency and replay timer limits at two settings each
 rx_framing                 A DLLP slot marked on TLP lanes and a TLP started inside an open TLP,
                            each a Receiver Error, with the TLPs delivered
+link_crc_standard          The worked examples of :doc:`interface` 3.3: the MWr with sequence
+                           number 0 and LCRC DW 4CCFBC5C from port 0 is accepted without Nak or Bad
+                           TLP and leaves port 1 with the same LCRC DW, and every InitFC1 for P on
+                           VC0 of port 0 has the body 40100200 and the CRC lane 0000840D
 hold_nullify_lcrc          Link Disable and then containment of bridge 5, 0 to 60 cycles after a
                            512-byte write from port 0 starts on the wire to a PHY that takes one
                            beat in five and keeps LinkUp high for 600 cycles after the hold. Each
@@ -607,10 +616,10 @@ of its memory endpoints on ports 2 and 5. It runs in the simulator through
 cocotb 2.1 and is listed in ``dv/cocotb/tests.list``. The root complex and the
 endpoints keep their own data link layers (sequence numbers, Ack and flow
 control). A thin adapter in ``dv/cocotb/gsw_phy_link.py`` frames their packets
-onto the beat interface of :doc:`interface` 3.3 with this design's LCRC and
-DLLP CRC, and parses the beats the switch sends back, so the switch's own data
-link layer is never bypassed. The harness ``dv/cocotb/tb_cocotb.sv`` paces
-transmit ready at about the x4 Gen4 rate and takes LinkUp low while
+onto the beat interface of :doc:`interface` 3.3 with the Base Specification's
+LCRC and DLLP CRC, and parses the beats the switch sends back, so the switch's
+own data link layer is never bypassed. The harness ``dv/cocotb/tb_cocotb.sv``
+paces transmit ready at about the x4 Gen4 rate and takes LinkUp low while
 ``link_disable_o`` is asserted.
 
 The root complex enumerates the switch and both endpoints, assigns bus numbers
