@@ -255,7 +255,7 @@ link_crc_standard          The worked examples of :doc:`interface` 3.3: the MWr 
                            number 0 and LCRC DW 4CCFBC5C from port 0 is accepted without Nak or Bad
                            TLP and leaves port 1 with the same LCRC DW, and every InitFC1 for P on
                            VC0 of port 0 has the body 40100200 and the CRC lane 0000840D
-hold_nullify_lcrc          Link Disable and then containment of bridge 5, 0 to 60 cycles after a
+hold_nullify_lcrc          Link Disable and then containment of bridge 5, 0 to 50 cycles after a
                            512-byte write from port 0 starts on the wire to a PHY that takes one
                            beat in five and keeps LinkUp high for 600 cycles after the hold. Each
                            hold must close the TLP with ``nullify`` set and the LCRC register over
