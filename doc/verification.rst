@@ -203,6 +203,30 @@ config_write_beats         Configuration writes that grow the window of bridge 3
                            The sweep must reach first beats 0, 15 and 16 cycles and a last beat 0
                            cycles after the write's beat, and a TLP whose first beat comes less
                            than 16 and whose last beat 16 or more cycles after it
+cfg_device_number          Type 1 reads for devices 1, 3 and 31 on the secondary bus of every
+                           downstream bridge, and writes for devices 3 and 31, each completed with
+                           UR by bridge 0 and logged there with its header, while device 0 is
+                           converted and a request beyond the secondary bus leaves unchanged with
+                           its device number
+cfg_absent_ur_log          Devices 7, 9, 20 and 31 and functions 1, 3, 4 and 7 of present devices on
+                           the internal bus, and functions 1 to 7 of bridge 0 by Type 0, reads and
+                           writes. Each needs a UR completion, INT_UR_CPL, status bit 20, First
+                           Error Pointer 20 and its header in the Header Log of bridge 0, Advisory
+                           Non-Fatal Error, and ERR_COR without ERR_NONFATAL once every report
+                           enable is set. The writes must leave offset 0x3C of every bridge unchanged
+cfg_type0_bus              Type 0 reads and Interrupt Line writes with the internal bus, the buses of
+                           ports 3 and 7, the bus behind port 7 and two foreign buses, devices 0 and
+                           31, all answered by bridge 0 and changing no other bridge
+cfg_bus_unclaimed          Type 1 requests for the buses of bridge 4 with its secondary bus number
+                           equal to its primary bus number and of bridge 7 with it below, each
+                           completed with UR and logged at bridge 0, then forwarded again once the
+                           bus numbers are restored
+cpl_vc1_credit             TC1 on VC1 at ports 0 and 3, whose partners advertise one VC1 completion
+                           header credit and hold every credit they free. TC0 and TC1 reads that the
+                           switch completes (UR from port 0 and from below, CA for source validation,
+                           CA for reads routed to a contained port from both sides). A TC1
+                           completion beyond the VC1 limit must wait for a returned credit, and the
+                           TC0 completions sent between them must leave
 ========================== ===========================================================================
 
 5.2.2 Credits and Flow Control
@@ -469,7 +493,8 @@ aer_classes                Every AER error class injected once at its port, with
                            first error pointer and header log
 aer_back_to_back           Two errors of a class while the first is unread
 err_messages               ERR messages under every combination of the reporting enables, and
-                           messages from below with Bridge Control SERR# Enable clear and set
+                           messages from below with Bridge Control SERR# Enable clear, then set in
+                           their bridge and bridge 0
 dpc_contain                DPC by each cause with traffic in flight to and from the port, UR and
                            CA completions of flushed requests, release and relink
 random_mix_err             Random traffic with error injection and DPC events
@@ -496,6 +521,10 @@ err_cor_upstream_down      60 ERR_COR from port 4, each with its own requester I
                            messages forwarded and counted in INT_UP_DROP and INT_ERR_FWD_DROP
                            must make up the 60, less at most 16 lost in the transmit path of
                            port 0 (:doc:`interface` 3.6.5)
+err_serr_both              ERR_COR, ERR_NONFATAL and ERR_FATAL from ports 2 and 6 with DPC off, under
+                           the four settings of Bridge Control SERR# Enable of their bridge and
+                           bridge 0. Forwarded only with both set, otherwise counted in
+                           INT_ERR_FWD_DROP
 ========================== ===========================================================================
 
 5.2.8 Interrupts, Hot-Plug and Messages
