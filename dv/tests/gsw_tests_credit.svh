@@ -493,6 +493,9 @@ task automatic test_discard_credits();
   model_close(60000);
   check_err_regs(0);
   discard_watch = 1'b0;
+endtask
+
+// ============================================================================
 // UpdateFC timer at short limits
 // ============================================================================
 // The partner of port 3 sends three one-DW reads to the host, fewer
