@@ -241,10 +241,9 @@ the shared pool, and only while the port's free header entries exceed its
 outstanding header credits. Other credits return when the TLP leaves. A TLP
 that fails its LCRC, is nullified or is squashed returns no credit. UpdateFC is
 sent when the returned credits of a type pass a threshold, or when the UpdateFC
-timer (default 200 cycles) expires with credits to report. The types with
-credits to report at an expiry are each sent one UpdateFC in turn, whatever
-the limit, so a limit shorter than the time to send them still serves every
-type.
+timer (default 200 cycles) expires. At each expiry every initialized type is
+sent one UpdateFC in turn, whatever the limit, so a limit shorter than the time
+to send them still serves every type.
 
 A TLP that would exceed the credits the switch has advertised is discarded and
 reported as a receiver overflow. It returns no credit.
@@ -291,8 +290,10 @@ check is discarded, its credits are returned, and the error is logged with its
 header at the bridge of the port. The credits returned are those that the
 partner consumed: one header credit of the TLP's type and the data credits of
 its Length field (a Length of 0 is 1,024 DWs, or 256 credits), whatever payload
-arrived. A TLP behind a prefix consumes and returns the credits of the TLP
-behind the prefix.
+arrived. A TLP whose Fmt carries no data consumes and returns no data credit,
+whatever its Length field or payload. A TLP behind a prefix consumes and
+returns the credits of the TLP behind the prefix, of its type and on the VC of
+its TC.
 
 =========================== ==================================================
 Check                       Rule
@@ -384,7 +385,7 @@ Memory request from port p > 0      In the upstream bridge's windows         Uns
 Memory request from port p > 0      Bus master enable of the upstream bridge Unsupported Request
                                     clear
 Memory request from port p > 0      Otherwise                                Port 0
-Configuration Type 0, port 0        Any bus number                           Upstream bridge, Unsupported Request
+Configuration Type 0, port 0        Any bus and device number                Upstream bridge, Unsupported Request
                                                                              for a function other than 0
 Configuration Type 1, port 0        Bus = internal bus                       Bridge of device, Unsupported Request
                                                                              for device 7 to 31 or a function
@@ -683,8 +684,10 @@ LinkUp falls on port 0          As above, and ``link_disable_o`` is asserted on 
 Secondary bus reset of bridge p ``link_disable_o[p]`` asserted while the bit is set, the DL of
                                 port p goes to DL_Inactive
 ``link_disable_o[p]`` high      The PHY takes LinkUp low for any assertion, however short, and the
-                                partner resets its DLL. The port leaves DL_Inactive only after
-                                LinkUp has been low and is high again
+                                partner resets its DLL. LinkUp may stay high for some cycles
+                                first, and the beats that the PHY takes then reach the partner.
+                                The port leaves DL_Inactive only after LinkUp has been low and is
+                                high again
 =============================== ===============================================================
 
 A port whose LinkUp fell leaves DL_Inactive only when LinkUp is high again and

@@ -601,9 +601,9 @@ its request arrived.
 -------------
 
 Configuration requests are served only when they arrive on port 0. The internal bus is the secondary
-bus of bridge 0, and it is recognized only while the secondary and primary bus
-numbers of bridge 0 differ. A Type 0 request addresses bridge 0, whatever its bus
-number. Only a Type 1 request decodes the internal bus: one whose bus number is the
+bus of bridge 0, and it is recognized only while the secondary bus number of
+bridge 0 is greater than its primary bus number. A Type 0 request addresses
+bridge 0, whatever its bus and device numbers. Only a Type 1 request decodes the internal bus: one whose bus number is the
 internal bus addresses device *d* of that bus, which is bridge *d* + 1 for *d* of
 0 to 6. Requests with a function number other than 0, requests for device 7 or
 above on the internal bus, other Type 1 requests, poisoned configuration writes and
