@@ -329,8 +329,9 @@ the place of the digest.
 Each TLP that passes its LCRC reports at most one of the errors below, the
 first in the table that applies, at the bridge of the ingress port. Each
 carries its 4-DW header in the AER Header Log (a 3-DW header is padded with a
-zero DW). A TLP that fails its LCRC, is nullified or is squashed reports none
-of them.
+zero DW). For a TLP with a prefix the Header Log holds the first four DWs
+received, starting with the prefix. A TLP that fails its LCRC, is nullified or
+is squashed reports none of them.
 
 ====================== ===================================================== ==============================
 Error                  Condition                                             Outcome
