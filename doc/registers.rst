@@ -609,8 +609,14 @@ internal bus addresses device *d* of that bus, which is bridge *d* + 1 for *d* o
 above on the internal bus, other Type 1 requests, poisoned configuration writes and
 configuration requests from ports 1 to 7 are completed with status UR. Each of these
 Unsupported Requests is logged at the bridge of the port on which it arrived, with
-its header, as section 3.6.1 of :doc:`interface` gives. A poisoned write changes
-no register.
+its header, as section 3.6.1 of :doc:`interface` gives. A poisoned configuration write
+is logged as Poisoned TLP Received instead, and changes no register.
+
+Routing decides on the registers of the first beat (section 3.6.3.1 of
+:doc:`interface`), and the completer reads bridge 0's bus numbers when it takes the
+request, about 16 cycles later. Software must therefore not send a configuration
+request while a configuration write that changes the bus numbers of bridge 0 has not
+completed.
 
 A configuration write takes effect in the cycle after the request is accepted, and
 a later request to the same register reads the new value.
@@ -647,12 +653,15 @@ flushed is completed with status UR in the same way, or with status CA where sec
 3.13.4 of :doc:`interface` says so. Every completion copies the
 requester ID, tag (with T9 and T8), TC and the attributes of its request and leaves
 EP and TD clear. It is queued on the VC that its TC maps to at its port (section
-3.6.2 of :doc:`interface`), with the RO and IDO attributes as its ordering flags and
+3.6.2 of :doc:`interface`) when the completion is made, or on VC0 when the TC is
+mapped to neither VC by then, with the RO and IDO attributes as its ordering flags and
 its completer ID as its ordering ID.
 
 Completions wait in a queue of four entries per port, which also holds the copies of
-broadcast messages. The completer stops taking requests while the queue of its oldest
-completion is full, or while a queue that a broadcast message is copied into is full. A completion whose port
+broadcast messages. They leave in the order in which they were queued, whatever their
+VC, so a completion that waits for credits of its VC holds those behind it. The
+completer stops taking requests while the queue of its oldest completion is full, or
+while a queue that a broadcast message is copied into is full. A completion whose port
 is not in DL_Active is discarded and counted in INT_CPL_DROP, and so is every
 completion still queued for a port when it leaves DL_Active.
 
