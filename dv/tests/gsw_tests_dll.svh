@@ -448,7 +448,7 @@ endtask
 localparam int HOLD_PORT     = 5;
 localparam int HOLD_LAG      = 600;
 localparam int HOLD_WRITES   = 6;
-localparam int HOLD_DELAYS[] = '{0, 9, 23, 41, 50};
+localparam int HOLD_DELAYS[5] = '{0, 9, 23, 41, 50};
 
 task automatic hold_round(input bit contain, input int delay);
   localparam int          CFG_LINK_CONTROL = 'h50;

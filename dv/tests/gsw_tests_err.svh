@@ -1088,7 +1088,7 @@ endtask
 localparam logic [15:0] AXI_INT_UP_DROP = 16'h0050;
 localparam int          COR_PORT        = 4;
 localparam int          COR_BURST       = 60;
-localparam int          COR_DELAYS[]    = '{20, 35, 50, 70, 100, 140, 200};
+localparam int          COR_DELAYS[7]   = '{20, 35, 50, 70, 100, 140, 200};
 
 task automatic cor_upstream_credits(input bit slow);
   partners[0].set_credits(0, CLASS_P, slow ? 4 : 64, slow ? 64 : 512);
@@ -1176,7 +1176,7 @@ task automatic test_err_cor_upstream_down();
   for (int mode = 0; mode < 2; mode++) begin
     foreach (COR_DELAYS[index]) begin
       bit last;
-      last = index == COR_DELAYS.size() - 1;
+      last = index == $size(COR_DELAYS) - 1;
       cor_down_round(COR_DELAYS[index], mode[0], last ? !mode[0] : mode[0]);
     end
   end
