@@ -1039,21 +1039,19 @@ machine. A random-start run compiles the testbench anew, where the four-state
 runs of a testbench share one compile, and the further seeds still run in
 Verilator in CI.
 
-``.ci/run`` on a clean clone with an empty HOME, restricted to two cores
-(``taskset -c 0,1``), took 92 minutes and ended with 376 passed and 12 failed.
-The 12 runs stopped at once while the build disk was full, and each passed
-when run again alone (known issue ``ci-time``). In that run the Verilator
-build of the top-level testbench took 15 minutes and its 112 runs 62 minutes,
-with the simulator runs and planted faults beside them. The time on eight
-cores has not been measured here.
+``.ci/run`` on a clean clone of this tree with an empty HOME, on eight cores,
+took 19.4 minutes and ended with 421 passed and 0 failed, with
+``latency_digest`` failing in both runs as a listed known issue. The Verilator
+build of the top-level testbench took 4.6 minutes of it. On two cores
+(``taskset -c 0,1``) ``.ci/run`` last ran on an earlier tree, where it took
+92 minutes and 12 runs stopped at once while the build disk was full (known
+issue ``ci-time``). The two-core time of this tree has not been measured.
 
 ``make pnr`` laid out every unit of the port and buffer-and-queue slices in
-one call on the RTL of this tree, timed each at both corners and proved each
-routed netlist equal to its RTL. Its ``make gate`` step was stopped by a full
-disk on the build machine, and ``make gate`` was then run alone on the same
-tree and passed for all three slices. ``make synth`` was run on the port and
-control slices, and the buffer-and-queue slice was synthesized by the
-synthesis step of ``make gate``, which builds it as ``make synth`` does. The
-logic of the slices outside the listed units is not laid out (``make
-pnr-glue`` counts it). ``make regress`` was not run to its end on this tree.
-None of these runs is part of ``.ci/run``.
+one call on the RTL of this tree, timed each at both corners, proved each
+routed netlist equal to its RTL, and then ran ``make gate``, which passed for
+all three slices. ``make synth`` was not run on this tree. Its figures come
+from the synthesis step of ``make gate``, which builds every slice as ``make
+synth`` does. The logic of the slices outside the listed units is not laid out
+(``make pnr-glue`` counts it, and was run on this tree). ``make regress`` was
+not run on this tree. None of these runs is part of ``.ci/run``.

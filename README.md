@@ -33,7 +33,8 @@ slave.
 ## Features
 
 - Eight x4 Gen4 ports, port 0 upstream, with a 32-byte beat PHY interface.
-- Data link layer on every port: 32-byte-a-cycle LCRC, 12-bit sequence
+- Data link layer on every port: the Base Specification's LCRC and DLLP CRC
+  over 32 bytes a cycle, 12-bit sequence
   numbers, Ack coalescing, one Nak per error, 8 KiB replay RAM packed DW by DW,
   replay on Nak or timer, retrain request on REPLAY_NUM rollover.
 - Flow control for two VCs and six credit types, with infinite credits,
@@ -130,6 +131,12 @@ one-write RAMs over 4,096 bits are two copies of single-port fakeram macros
 with a table of the copy that holds each newest word (architecture 1.9). The
 tools each step uses, and their versions, are listed in `tools/README.rst`.
 
+Until placement the reset net is one unbuffered net, so synthesis and
+placement read `syn/gsw.sdc` with `GSW_RESET_UNBUFFERED` set, which leaves the
+recovery and removal checks of `rst_ni` untimed. The layout takes that
+exception off before clock tree synthesis, so every routed unit is timed for
+recovery and removal at both corners. Any other reading of the SDC times them.
+
 The ports of a unit are timed against the virtual clock `clk_io` of
 `syn/gsw.sdc`, which the SDC creates with no latency, because a latency given
 to a virtual clock without a source is dropped once the clock tree is built.
@@ -146,38 +153,23 @@ report. The timing report shows the latency as the clock network delay of
 (`make pnr-gsw_hdr_store`, `pnr_port_paths.rpt`) it is 326.0 ps early and
 371.5 ps late at WC, and 201.6 ps and 225.7 ps at BC.
 
-The table below compares two units laid out with one mode over both corners,
-where output hold at BC was judged against the WC tree, and with a mode for
-each corner (`make pnr-gsw_hdr_store`, `make pnr-gsw_dl_rx`). Hold buffers
-are the cells that the hold repair adds (`hold_buffers` of the summary).
-Every layout routed with no open net and no violation and was proved equal
-to its RTL. The layouts with one mode also ran the hold repair a second time,
-with a higher buffer limit, after the clock tree and after the global route.
-With a mode for each corner and that second repair, `gsw_hdr_store` had 8,459
-hold buffers and 62,235 cells, so the second repair is no longer run.
-
-| Unit | Modes | Cells after synthesis | Hold buffers | Cells after layout | Setup WC | Hold WC | Setup BC | Hold BC | Layout time |
-|---|---|---|---|---|---|---|---|---|---|
-| `gsw_hdr_store` | one | 38,372 | 40,936 | 94,925 | +192.1 ps | +57.6 ps | +709.5 ps | +25.7 ps | 1,257 s |
-| `gsw_hdr_store` | one for each corner | 38,372 | 5,392 | 59,168 | +257.1 ps | +17.1 ps | +994.5 ps | +13.1 ps | 457 s |
-| `gsw_dl_rx` | one | 6,079 | 1,515 | 8,821 | +626.5 ps | +16.3 ps | +1,152.7 ps | +12.6 ps | 194 s |
-| `gsw_dl_rx` | one for each corner | 6,079 | 6 | 7,311 | +617.3 ps | +19.3 ps | +1,212.2 ps | +19.3 ps | 89 s |
-
-In `gsw_hdr_store` the hold repair adds 2,159 buffers after the clock tree,
-where 839 ends miss hold by up to 19.6 ps (the worst at the write data of a
-RAM macro), and 3,233 after the global route, where 12 ends miss by up to
-3.6 ps. Layout times were measured with three cores a unit, beside other
-layouts.
+With one mode over both corners, output hold at BC was judged against the WC
+tree, and the hold repair of `gsw_hdr_store` added about eight times the
+buffers it adds with a mode for each corner. Hold buffers are the cells that
+the hold repair adds (`hold_buffers` of the summary), and the results below
+give them for every unit. `make pnr` laid out the 22 units four at a time,
+with two cores each, and then ran `make gate`, in 13 minutes in all. The
+layouts took 1,801 s added over the units, 254 s the longest
+(`gsw_buf_banks`).
 
 The logic of the slices outside the units is not laid out. `make pnr-glue`
 synthesizes each module that holds units with those units left as empty
-boxes, and counts the cells that remain. They were counted before the last
-changes to the ingress transaction layer and the shared buffer, and are given
+boxes, and counts the cells that remain. The counts of this tree are given
 below.
 
 | Module | Instances | Cells outside its units, each | Units inside |
 |---|---|---|---|
-| `gsw_port` | 8 | 3,047 | `gsw_dl_rx`, `gsw_link_ctrl`, `gsw_tl_rx`, `gsw_tl_tx`, `gsw_dl_tx` |
+| `gsw_port` | 8 | 2,891 | `gsw_dl_rx`, `gsw_link_ctrl`, `gsw_tl_rx`, `gsw_tl_tx`, `gsw_dl_tx` |
 | `gsw_core` | 1 | 58 | `gsw_buf`, `gsw_qm`, `gsw_egr_sched` (8), `gsw_egr_read` (8), `gsw_egr_end`, `gsw_egr_epoch`, `gsw_int_drain` |
 | `gsw_buf` | 1 | 0 | `gsw_buf_ing` (8) and the other seven buffer units |
 | `gsw_qm` | 1 | 164 | `gsw_qm_order`, `gsw_qm_queues` (9), `gsw_qm_link`, `gsw_qm_fin_part` (8) |
@@ -198,7 +190,7 @@ section of the specification that sets it. The traffic figures and the worked
 example come from the runs of `make test` in the `.ci/run` given below, where
 each test ran in the simulator from a four-state start and in Verilator from a
 random start, and the worse of the two is given. `make regress`, which adds the
-random-start runs in the simulator, was not run to its end on this tree.
+random-start runs in the simulator, was not run on this tree.
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
@@ -209,44 +201,42 @@ random-start runs in the simulator, was not run to its end on this tree.
 | Spacing of TLP starts from one queue draining a backlog of one-DW and of 64-byte writes | 5.01 and 5.48 cycles (worst of both runs) | at most the larger of five cycles and the link time of the TLP (5.00 and 5.48), architecture 1.6.1 | `make test` (queue_issue_rate) |
 | Egress beats carrying TLP bytes, port 0 sending 64-byte writes to all seven downstream ports at once | 78.46% over a backlog of 17 writes a port (worst port) | none | `make test` (fanout_64b) |
 | Zero-load latency, first ingress beat to first egress beat, payloads of 4, 64, 256 and 512 bytes | 35, 40, 45 and 44 cycles; 45 worst (worst of both runs) | at most 48 | `make test` (latency) |
+| Zero-load latency, first ingress beat to first egress beat, writes with a digest of 4, 64, 256 and 512 bytes | 35, 40, 50 and 65 cycles; 65 worst (worst of both runs), **missed** for 256 and 512 bytes | at most 48 | `make test` (latency_digest), known issue `latency_digest` |
 | Delivered bytes with 1 TLP in 1,000 given a bad LCRC, against error-free | 99.08%, with no TLP lost, duplicated or reordered (worst of both runs) | at least 90% | `make test` (lcrc_throughput) |
 | Egress beats carrying TLP bytes with Acks 1 us late | 99.38% (worst of both runs) | at least 97%, the throughput target, for a replay buffer sized for a 1 us Ack round trip at full rate | `make test` (replay_window) |
 | Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC, also with reads from all seven drives | the same | `make test` (credit_example, credit_example_sources) |
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
-| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +269.6 ps (83,176 cells) | at least 0 | `make synth` (gsw_ctrl) |
-| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +180.1 ps with PORT_ID 0 (72,476 cells); +135.5 ps or more with each of the other seven (PORT_ID 6 worst) | at least 0 | `make synth` (gsw_port); every port number by the synthesis step of `make gate`, which builds as `make synth` does |
+| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +246.7 ps (83,253 cells) | at least 0 | the synthesis step of `make gate` (gsw_ctrl) |
+| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +174.9 ps with PORT_ID 0 (72,843 cells); +163.9 ps or more with each of the other seven (PORT_ID 4 worst) | at least 0 | the synthesis step of `make gate` (gsw_port), for every port number |
 | Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | +32.7 ps, and +28 ps in the layout estimate (1,085,756 cells) | at least 0 | the synthesis step of `make gate` (gsw_core) |
 | Layout of the port and buffer-and-queue slices, unit by unit, at both corners, one timing mode for each corner | all 22 units in one call: every net routed, no router violation, setup and hold met at WC and BC (worst setup +171.2 ps in `gsw_buf_sched`, worst hold +11.2 ps in `gsw_buf_link` at WC), each routed netlist proved equal to its RTL; most cells after synthesis 38,372 (`gsw_hdr_store`), after layout 59,168 (`gsw_hdr_store`, 5,392 hold buffers) | every unit in one call, none past 40,000 cells after synthesis | `make pnr` |
-| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 587,223 cells), the core slice (1,085,756 cells) and the control slice (83,176 cells) | passes | `make gate` |
+| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 588,620 cells), the core slice (1,085,756 cells) and the control slice (83,253 cells) | passes | `make gate` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model, 12-bit counts that wrap, rewinds walked over several cycles | 153,136 states, no error | no error | `make model` |
 | Planted faults | 38 rows: 34 killed, 2 proved equivalent (faults 5 and 10), faults 1 and 31 waived | every one killed, proved or waived (two waivers at most) | `make mutants` |
 | Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 12 of 12 proved, all full (none bounded) | every proof complete | `make formal` |
-| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.6% of 5,146 lines, 94.8% of 1,757 branches, 77 of 77 cover points (176 of 176 runs) | 90%, 90%, every cover point | `make coverage` |
-| `.ci/run` on a clean clone with an empty HOME | 400 passed, 0 failed in 30 minutes of checks (30.5 minutes in all) on six cores (`taskset -c 2-7`); restricted to two cores on a tree before the last changes, 92 minutes, with 12 runs failed by a full disk; eight cores not measured | under 30 minutes on eight cores, under 110 on two | `.ci/run` |
+| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.8% of 5,205 lines, 95.0% of 1,775 branches, 77 of 77 cover points (187 of 188 runs, `latency_digest` failing as listed) | 90%, 90%, every cover point | `make coverage` |
+| `.ci/run` on a clean clone with an empty HOME | 421 passed, 0 failed in 19.4 minutes on eight cores (checks 19 minutes); two cores not measured on this tree (92 minutes on an earlier tree, with 12 runs failed by a full disk) | under 30 minutes on eight cores, under 110 on two | `.ci/run` |
 
-`make synth` was run on the port and control slices of this RTL. The buffer
-and queue slice was synthesized by the synthesis step of `make gate`, which
-builds it as `make synth` does, and the port slice with every `PORT_ID` the
-same way. `make pnr` laid out the 22 units in one call on this RTL, and its
-`make gate` step was then stopped by a full disk on the build machine. `make
-gate` was run again alone on the same tree and passed for all three slices.
-The protocol models are unchanged and `make model` was not run again on this
-tree. `make pnr-glue` was last run before the changes to the ingress
-transaction layer and the write priority of the shared buffer, so its counts
-above are of that tree. The logic of the slices outside the units is not laid
-out.
+`make pnr` was run once on this RTL. It laid out all 22 units in one call and
+then ran `make gate`, which passed for all three slices. The synthesis figures
+of the three slices come from that synthesis step of `make gate`, which builds
+each slice as `make synth` does, and the port slice with every `PORT_ID`.
+`make synth` itself was not run on this tree. `make pnr-glue` was run on this
+tree. The protocol models are unchanged, and `make model` was not run again.
+`make regress` was not run on this tree. The logic of the slices outside the
+units is not laid out.
 
-The cells of every unit after synthesis are listed below, the port slice with
-PORT_ID 0, the core slice from the synthesis step of `make gate`.
+The cells of every unit after synthesis are listed below, from the synthesis
+step of `make gate`, the port slice with PORT_ID 0.
 
 | Slice | Unit | Instances | Cells each |
 |---|---|---|---|
-| gsw_port (PORT_ID 0) | `gsw_dl_tx` | 1 | 28,815 |
-| gsw_port (PORT_ID 0) | `gsw_tl_rx` | 1 | 19,404 |
-| gsw_port (PORT_ID 0) | `gsw_tl_tx` | 1 | 10,205 |
-| gsw_port (PORT_ID 0) | `gsw_dl_rx` | 1 | 5,894 |
-| gsw_port (PORT_ID 0) | `gsw_link_ctrl` | 1 | 5,333 |
+| gsw_port (PORT_ID 0) | `gsw_dl_tx` | 1 | 29,256 |
+| gsw_port (PORT_ID 0) | `gsw_tl_rx` | 1 | 19,132 |
+| gsw_port (PORT_ID 0) | `gsw_tl_tx` | 1 | 10,217 |
+| gsw_port (PORT_ID 0) | `gsw_dl_rx` | 1 | 6,067 |
+| gsw_port (PORT_ID 0) | `gsw_link_ctrl` | 1 | 5,425 |
 | gsw_core | `gsw_buf_acct` | 1 | 101,962 |
 | gsw_core | `gsw_buf_free` | 1 | 79,750 |
 | gsw_core | `gsw_qm_fin` | 1 | 52,251 |
@@ -264,34 +254,36 @@ PORT_ID 0, the core slice from the synthesis step of `make gate`.
 | gsw_core | `gsw_int_drain` | 1 | 7,263 |
 | gsw_core | `gsw_egr_sched` | 8 | 5,488 to 5,626 |
 | gsw_core | `gsw_buf_discard` | 1 | 580 |
-| gsw_ctrl | `gsw_mgmt_axi` | 1 | 28,782 |
-| gsw_ctrl | `gsw_tlp_gen` | 1 | 19,601 |
-| gsw_ctrl | `gsw_cfg_engine` | 1 | 4,063 |
-| gsw_ctrl | `gsw_err_msg` | 1 | 859 |
-| gsw_ctrl | `gsw_cfg_space` | 8 | 612 to 791 |
-| gsw_ctrl | `gsw_msi` | 8 | 365 to 745 |
-| gsw_ctrl | `gsw_aer` | 8 | 697 to 737 |
-| gsw_ctrl | `gsw_intx` | 1 | 253 |
-| gsw_ctrl | `gsw_hotplug` | 7 | 179 to 194 |
-| gsw_ctrl | `gsw_dpc` | 7 | 102 to 107 |
+| gsw_ctrl | `gsw_mgmt_axi` | 1 | 28,814 |
+| gsw_ctrl | `gsw_tlp_gen` | 1 | 19,587 |
+| gsw_ctrl | `gsw_cfg_engine` | 1 | 4,137 |
+| gsw_ctrl | `gsw_err_msg` | 1 | 864 |
+| gsw_ctrl | `gsw_cfg_space` | 8 | 615 to 752 |
+| gsw_ctrl | `gsw_msi` | 8 | 367 to 744 |
+| gsw_ctrl | `gsw_aer` | 8 | 691 to 723 |
+| gsw_ctrl | `gsw_intx` | 1 | 278 |
+| gsw_ctrl | `gsw_hotplug` | 7 | 180 to 191 |
+| gsw_ctrl | `gsw_dpc` | 7 | 103 to 108 |
 | gsw_ctrl | `gsw_sync` | 1 | 84 |
-| gsw_ctrl | `gsw_acs` | 7 | 19 to 24 |
+| gsw_ctrl | `gsw_acs` | 7 | 19 to 20 |
 
 This tree is not release 1.0. These conditions of the release hold on it:
-every traffic target, 450 MHz in synthesis on all three slices with every
-`PORT_ID`, every unit of both slices laid out in one `make pnr` call on this
-RTL (every net routed, no router violation, setup and hold met at WC and BC,
-each routed netlist proved equal to its RTL, no unit past 40,000 cells after
-synthesis), `make gate` for all three slices, every proof complete, every
-cover point hit, no surviving planted fault beyond the two waivers, and line
-and branch coverage above 90%. These do not. `make regress` was not run to
-its end on this tree. `.ci/run` restricted to two cores ended in 92 minutes
-but with 12 runs failed by a full disk, and it ran on a tree before the last
-changes, so neither bound is shown on this tree (`ci-time`). The known issues
+the throughput, error and credit targets, 450 MHz in synthesis on all three
+slices with every `PORT_ID`, every unit of both slices laid out in one `make
+pnr` call on this RTL (every net routed, no router violation, setup and hold
+met at WC and BC, recovery and removal timed, each routed netlist proved equal
+to its RTL, no unit past 40,000 cells after synthesis), `make gate` for all
+three slices, every proof complete, every cover point hit, no surviving
+planted fault beyond the two waivers, line and branch coverage above 90%, and
+`.ci/run` under 30 minutes on eight cores. These do not. The latency target is
+missed for writes of 256 and 512 bytes with a digest, which are stored and
+forwarded (`latency_digest`). `make regress` was not run on this tree, and the
+two-core bound of `.ci/run` is not shown on it (`ci-time`). The known issues
 still list a possible overflow of the buffer's write FIFOs when the free rows
 lie in fewer banks than writing ports (`write-fifo-rate`), which is not a
-limit that the specification states, and two gaps of the checks
-(`model-write-timing`, `bank-read-watch`).
+limit that the specification states, a configuration request that meets a
+change of bridge 0's bus numbers (`cfg-bus-hazard`), the one completion queue
+of both VCs (`cpl-queue-vc`) and gaps of the checks.
 
 ## Known issues
 
