@@ -148,9 +148,9 @@ nothing else is waiting for a slot. LinkUp falling ends DL_Active at once.
 No TLP is transmitted before DL_Active. A port held by containment or
 ``link_disable_o`` leaves DL_Active only after the PHY has taken any TLP start
 already offered to it, and it offers no new TLP start from the cycle in which
-the hold is seen. A TLP that has started when the hold is seen ends normally if
-its last beat is among the first 16 beats that the PHY takes after
-``link_disable_o`` rises, and is otherwise closed as nullified. No TLP
+the hold is seen. A TLP that has started when the hold is seen is closed as
+nullified, unless its last beat is among the first 16 beats that the PHY takes
+after ``link_disable_o`` rises, in which case it may also end normally. No TLP
 starts while the port waits in DL_Inactive. TLPs are received in DL_Init and
 DL_Active.
 
@@ -241,9 +241,9 @@ the shared pool, and only while the port's free header entries exceed its
 outstanding header credits. Other credits return when the TLP leaves. A TLP
 that fails its LCRC, is nullified or is squashed returns no credit. UpdateFC is
 sent when the returned credits of a type pass a threshold, or when the UpdateFC
-timer (default 200 cycles) expires. At each expiry every initialized type is
-sent one UpdateFC in turn, whatever the limit, so a limit shorter than the time
-to send them still serves every type.
+timer (default 200 cycles) expires. At an expiry every initialized type is
+sent one UpdateFC in turn, and an expiry that comes before the last of them has
+been sent starts no new round.
 
 A TLP that would exceed the credits the switch has advertised is discarded and
 reported as a receiver overflow. It returns no credit.
