@@ -1047,6 +1047,10 @@ bridge 0 while contained                            Status stays set and the por
 Software clears a status bit as an error sets it    The bit stays set
 Software clears the pointed bit as a new            The new error takes the First Error Pointer and
 unmasked error arrives                              the Header Log
+Error that the port flags with a header and the     The status bits of both are set. The port's
+Unsupported Request of a message (3.13.1), at one   error takes the First Error Pointer and the
+bridge in one cycle                                 Header Log, and each is classed alone, so only
+                                                    the port's error can be advisory
 Request for a message that is still pending         Merged, one message
 Forwarded message while the queue is full           Dropped and counted
 ==================================================  ==================================================
@@ -1368,7 +1372,16 @@ message arriving on port 0, and a PME_TO_Ack, Set_Slot_Power_Limit or
 broadcast other than vendor-defined type 1 arriving on ports 1 to 7, are
 unsupported and fall to the last row. A message of the last row is logged as
 an Unsupported Request at the bridge of the port it arrived on, with its
-header, and because it is posted the error is not advisory.
+header, and because it is posted the error is not advisory. The error shows
+in the AER registers in the cycle in which INT_MSG_DROP shows the message, and
+it is reported and can trigger containment like an error that the port flagged
+two cycles before (3.11). A message that the routing of 3.6.3 found
+unsupported has been logged at its ingress already, and so has a poisoned
+message, as Poisoned TLP Received. Neither is logged again. Routing reads the
+bus numbers of bridge 0 when a message routed by ID arrives, and the internal
+function reads them again when it takes the message, so such a message that
+arrives before a write changing them has completed can be logged twice or not
+at all.
 
 An ERR message is passed on with its arrival port, its severity (from the
 code) and its requester ID (header bytes 4 and 5). The error units decide

@@ -22,6 +22,7 @@ module gsw_aer
 
   // Events
   input  port_err_t   port_err_i,
+  input  msg_ur_t     msg_ur_i,
   input  logic        dpc_cor_i,
 
   // Severities whose errors of this cycle trigger containment, and whether
@@ -205,8 +206,21 @@ module gsw_aer
   assign new_cor_mask     = write_dw(regs_q.cor_mask, CFG_AER_COR_MASK, access);
 
   // --------------------------------------------------------------------------
+  // Message errors
+  // --------------------------------------------------------------------------
+  // The internal function registers its record, so it is taken beside the
+  // port's events of the previous cycle without a stage of its own here.
+  logic      msg_here;
+  err_bits_t msg_unc;
+
+  assign msg_here = msg_ur_i.valid && msg_ur_i.src == port_id_t'(BRIDGE);
+  assign msg_unc  = msg_here ? err_bits_t'(1) << UNC_UNSUPPORTED : '0;
+
+  // --------------------------------------------------------------------------
   // Classification
   // --------------------------------------------------------------------------
+  err_bits_t port_unmasked;
+  err_bits_t msg_unmasked;
   err_bits_t unmasked;
   err_bits_t advisory_cases;
   err_bits_t advisory;
@@ -214,7 +228,7 @@ module gsw_aer
   err_bits_t nonfatal;
   err_bits_t reportable;
   err_bits_t cor_unmasked;
-  err_bits_t with_header;
+  err_bits_t port_header;
   logic      any_advisory;
 
   always_comb begin
@@ -229,13 +243,17 @@ module gsw_aer
     reportable[UNC_UNSUPPORTED] = ctl_i.ur_en;
   end
 
-  assign unmasked     = event_q.unc & ~regs_q.unc_mask;
-  assign advisory     = unmasked & ~regs_q.unc_severity & advisory_cases;
-  assign fatal        = unmasked & regs_q.unc_severity;
-  assign nonfatal     = unmasked & ~regs_q.unc_severity & ~advisory_cases;
-  assign any_advisory = |advisory;
-  assign cor_unmasked = event_q.cor & ~regs_q.cor_mask;
-  assign with_header  = unmasked & UNC_WITH_HEADER;
+  // A message is posted, so its error is never advisory, while a port error
+  // on the same bit in the same cycle can be
+  assign port_unmasked = event_q.unc & ~regs_q.unc_mask;
+  assign msg_unmasked  = msg_unc & ~regs_q.unc_mask;
+  assign unmasked      = port_unmasked | msg_unmasked;
+  assign advisory      = port_unmasked & ~regs_q.unc_severity & advisory_cases;
+  assign fatal         = unmasked & regs_q.unc_severity;
+  assign nonfatal      = ((port_unmasked & ~advisory_cases) | msg_unmasked) & ~regs_q.unc_severity;
+  assign any_advisory  = |advisory;
+  assign cor_unmasked  = event_q.cor & ~regs_q.cor_mask;
+  assign port_header   = port_unmasked & UNC_WITH_HEADER;
 
   // --------------------------------------------------------------------------
   // First error pointer
@@ -254,14 +272,27 @@ module gsw_aer
   logic             pointer_free;
   logic             take_pointer;
   logic [FEP_W-1:0] new_pointer;
-  logic             take_header;
+  logic             take_port_header;
+  logic             take_msg_header;
 
   // The pointer is free once its status bit is clear, counting this cycle's clear
   assign pointer_free = !(regs_q.unc_status[regs_q.first_error]
                           && !unc_clear[regs_q.first_error]);
   assign take_pointer = pointer_free && |unmasked;
-  assign new_pointer  = |with_header ? lowest_bit(with_header) : lowest_bit(unmasked);
-  assign take_header  = take_pointer && |with_header && event_q.hdr_valid;
+
+  // An error with a header goes first, the port's ahead of a message's
+  always_comb begin
+    if (|port_header) begin
+      new_pointer = lowest_bit(port_header);
+    end else if (|msg_unmasked) begin
+      new_pointer = FEP_W'(UNC_UNSUPPORTED);
+    end else begin
+      new_pointer = lowest_bit(unmasked);
+    end
+  end
+
+  assign take_port_header = take_pointer && |port_header && event_q.hdr_valid;
+  assign take_msg_header  = take_pointer && !(|port_header) && |msg_unmasked;
 
   // --------------------------------------------------------------------------
   // Next state
@@ -269,7 +300,7 @@ module gsw_aer
   always_comb begin
     regs_d = regs_q;
 
-    regs_d.unc_status   = (regs_q.unc_status & ~unc_clear) | event_q.unc;
+    regs_d.unc_status   = (regs_q.unc_status & ~unc_clear) | event_q.unc | msg_unc;
     regs_d.unc_mask     = new_unc_mask & UNC_IMPLEMENTED;
     regs_d.unc_severity = new_unc_severity & UNC_IMPLEMENTED;
     regs_d.cor_mask     = new_cor_mask & COR_IMPLEMENTED;
@@ -280,8 +311,10 @@ module gsw_aer
     if (take_pointer) begin
       regs_d.first_error = new_pointer;
     end
-    if (take_header) begin
+    if (take_port_header) begin
       regs_d.hdr_log = event_q.hdr;
+    end else if (take_msg_header) begin
+      regs_d.hdr_log = msg_ur_i.hdr;
     end
   end
 
@@ -349,6 +382,7 @@ module gsw_aer
   // Assertions
   // --------------------------------------------------------------------------
   `GSW_ASSERT_KNOWN(aer_event_known, event_q.unc | event_q.cor)
+  `GSW_ASSERT_KNOWN(aer_msg_known, msg_here)
   `GSW_ASSERT(aer_status_implemented, (regs_q.unc_status & ~UNC_IMPLEMENTED) == '0
                                       && (regs_q.cor_status & ~COR_IMPLEMENTED) == '0)
   `GSW_ASSERT(aer_one_header_error, $onehot0(event_q.unc & UNC_WITH_HEADER))
@@ -357,6 +391,8 @@ module gsw_aer
   `GSW_ASSERT(aer_no_cor_suppress, !dpc_trigger_i[SEV_COR])
   `GSW_COVER(aer_pointer_held, !pointer_free && |unmasked)
   `GSW_COVER(aer_advisory, any_advisory)
+  `GSW_COVER(aer_msg_with_port_header, msg_here && |(event_q.unc & UNC_WITH_HEADER))
+  `GSW_COVER(aer_msg_with_port_ur, msg_here && event_q.unc[UNC_UNSUPPORTED])
   `GSW_COVER(aer_report_suppressed, |(report_q & dpc_trigger_i))
   `GSW_COVER(aer_surprise_suppressed, |surprise_q && dpc_surprise_i)
 

@@ -36,6 +36,7 @@ module gsw_cfg_engine
   // Messages for the error, interrupt and containment units
   output err_msg_t                              err_msg_o,
   output intx_msg_t                             intx_msg_o,
+  output msg_ur_t                               msg_ur_o,
   input  port_status_t [NUM_PORTS-1:0]          port_status_i,
   input  logic [NUM_PORTS-1:0]                  cpl_abort_i,
   output msg_req_t                              pme_req_o,
@@ -193,6 +194,8 @@ module gsw_cfg_engine
   logic take_pme_ack;
   logic take_other;
   logic take_drop;
+  logic take_unsupported;
+  logic routed_unsupported;
 
   // A message that broke an ACS rule at its ingress is a posted drop
   assign msg_req     = is_request && is_posted && is_msg && !s1_desc_q.acs_abort;
@@ -207,12 +210,13 @@ module gsw_cfg_engine
 
   // Rows of the message table, first match wins
   always_comb begin
-    take_bcast   = 1'b0;
-    take_err     = 1'b0;
-    take_intx    = 1'b0;
-    take_pme_ack = 1'b0;
-    take_other   = 1'b0;
-    take_drop    = 1'b0;
+    take_bcast       = 1'b0;
+    take_err         = 1'b0;
+    take_intx        = 1'b0;
+    take_pme_ack     = 1'b0;
+    take_other       = 1'b0;
+    take_drop        = 1'b0;
+    take_unsupported = 1'b0;
 
     if (tc_rule_broken) begin
       take_drop = 1'b1;
@@ -234,8 +238,24 @@ module gsw_cfg_engine
     end else if (msg_code == CODE_VENDOR_TYPE1) begin
       take_other = 1'b1;
     end else begin
-      take_drop = 1'b1;
+      take_unsupported = 1'b1;
     end
+  end
+
+  // Messages that routing already logged as unsupported at their port. Only
+  // for routing by ID does this depend on the registers, because routing
+  // passes such a message here without an error only for the internal bus.
+  // The bus numbers are read now, not at arrival, so a write to them while
+  // the message is queued can make the two decisions differ.
+  always_comb begin
+    unique case (msg_route)
+      MSG_ROUTE_RC:     routed_unsupported = from_upstream && !code_err;
+      MSG_ROUTE_ADDR:   routed_unsupported = 1'b1;
+      MSG_ROUTE_ID:     routed_unsupported = !on_internal_bus;
+      MSG_ROUTE_BCAST:  routed_unsupported = !from_upstream;
+      MSG_ROUTE_GATHER: routed_unsupported = from_upstream;
+      default:          routed_unsupported = 1'b0;
+    endcase
   end
 
   // --------------------------------------------------------------------------
@@ -499,6 +519,39 @@ module gsw_cfg_engine
   assign intx_msg_o = intx_msg_q;
 
   // --------------------------------------------------------------------------
+  // Unsupported Request of a refused message
+  // --------------------------------------------------------------------------
+  // A poisoned message has already been logged at its port as Poisoned TLP
+  // Received, and one TLP is logged once, so it raises no second error here.
+  logic             msg_ur_valid;
+  logic             msg_ur_valid_q;
+  port_id_t         msg_ur_src_q;
+  logic [3:0][31:0] msg_ur_hdr_q;
+
+  assign msg_ur_valid = s1_fire && msg_req && take_unsupported && !routed_unsupported
+                        && !is_poisoned;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_ur_valid_q <= 1'b0;
+      msg_ur_src_q   <= '0;
+    end else begin
+      msg_ur_valid_q <= msg_ur_valid;
+      msg_ur_src_q   <= s1_src_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (msg_ur_valid) begin
+      msg_ur_hdr_q <= s1_desc_q.dws[3:0];
+    end
+  end
+
+  assign msg_ur_o.valid = msg_ur_valid_q;
+  assign msg_ur_o.src   = msg_ur_src_q;
+  assign msg_ur_o.hdr   = msg_ur_hdr_q;
+
+  // --------------------------------------------------------------------------
   // PME_TO_Ack gathering
   // --------------------------------------------------------------------------
   logic                 gather_q;
@@ -593,7 +646,7 @@ module gsw_cfg_engine
     event_o.msg_intx    = msg_counted && take_intx;
     event_o.msg_err     = msg_counted && take_err;
     event_o.msg_other   = msg_counted && (take_other || take_pme_ack);
-    event_o.msg_drop    = msg_counted && take_drop;
+    event_o.msg_drop    = msg_counted && (take_drop || take_unsupported);
     event_o.bcast_skip  = (s2_accept && s2_copy_q) ? PORT_W'($countones(copy_skip)) : '0;
   end
 
@@ -609,7 +662,11 @@ module gsw_cfg_engine
                                        cfg_wr_o[4].valid, cfg_wr_o[3].valid, cfg_wr_o[2].valid,
                                        cfg_wr_o[1].valid, cfg_wr_o[0].valid}))
   `GSW_ASSERT(one_message_row, $onehot({take_bcast, take_err, take_intx, take_pme_ack,
-                                        take_other, take_drop}))
+                                        take_other, take_drop, take_unsupported}))
+  `GSW_ASSERT_KNOWN(msg_ur_valid_known, msg_ur_o.valid)
+  `GSW_ASSERT(msg_ur_is_message, msg_ur_o.valid |-> fmt_is_4dw(msg_ur_o.hdr[0][31:29])
+                                 && type_is_msg(msg_ur_o.hdr[0][28:24]))
+  `GSW_ASSERT(msg_ur_counted, msg_ur_o.valid |-> $past(event_o.msg_drop))
   `GSW_ASSERT(push_has_room, (push_o & push_full_i) == '0)
   `GSW_ASSERT(copy_downstream_only, !s2_copy_q || !push_o[UPSTREAM_PORT])
   `GSW_ASSERT(cpl_onehot, !s2_valid_q || s2_copy_q || $onehot(push_mask))
@@ -630,5 +687,7 @@ module gsw_cfg_engine
   `GSW_COVER(cover_second_turn_off, turn_off_sent && gather_q)
   `GSW_COVER(cover_pme_ack_up, pme_req_o.valid && pme_ready_i)
   `GSW_COVER(cover_back_to_back, s1_fire && int_rx_i.valid && int_rx_ready_o)
+  `GSW_COVER(cover_msg_ur, msg_ur_valid)
+  `GSW_COVER(cover_msg_ur_routed, msg_counted && take_unsupported && routed_unsupported)
 
 endmodule

@@ -125,6 +125,7 @@ module gsw_ctrl
 
   err_msg_t                          err_msg;
   intx_msg_t                         intx_msg;
+  msg_ur_t                           msg_ur;
   msg_req_t    [NUM_UP_SOURCES-1:0]  up_req;
   logic        [NUM_UP_SOURCES-1:0]  up_ready;
   logic        [NUM_PORTS-1:0][2:0]  err_report;
@@ -242,6 +243,7 @@ module gsw_ctrl
       .access_i        (access),
       .rd_o            (aer_rd),
       .port_err_i      (port_err_i[b]),
+      .msg_ur_i        (msg_ur),
       .dpc_cor_i       (dpc_err_cor[b]),
       .dpc_trigger_i   (dpc_own_trigger[b]),
       .dpc_surprise_i  (dpc_surprise_trigger[b]),
@@ -398,6 +400,7 @@ module gsw_ctrl
     .push_active_i       (int_push_active),
     .err_msg_o           (err_msg),
     .intx_msg_o          (intx_msg),
+    .msg_ur_o            (msg_ur),
     .port_status_i       (port_status_i),
     .cpl_abort_i         (cpl_abort),
     .pme_req_o           (up_req[UP_SRC_PME]),

@@ -150,6 +150,13 @@ package gsw_ctrl_pkg;
     logic       level;
   } intx_msg_t;
 
+  // Unsupported Request of a message that the internal function refused
+  typedef struct packed {
+    logic             valid;
+    port_id_t         src;
+    logic [3:0][31:0] hdr;
+  } msg_ur_t;
+
   // A TLP that a control unit asks the internal TLP source to send upstream
   typedef struct packed {
     logic      valid;
