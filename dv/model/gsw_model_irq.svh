@@ -46,12 +46,6 @@ localparam logic [31:0] SLOT_CTL_RESET  = 32'h0000_03C0;
 localparam logic [31:0] MSI_ENABLE      = 32'h0001_0000;
 localparam logic [31:0] CMD_INT_DISABLE = 32'h0000_0400;
 
-// Message codes
-localparam logic [7:0] MSG_ASSERT_INTA   = 8'h20;
-localparam logic [7:0] MSG_DEASSERT_INTA = 8'h24;
-localparam logic [7:0] MSG_PME_TURN_OFF  = 8'h19;
-localparam logic [7:0] MSG_PME_TO_ACK    = 8'h1B;
-
 // ============================================================================
 // Interrupt and message model
 // ============================================================================
@@ -538,7 +532,7 @@ class gsw_irq_model;
     logic [7:0] code;
     code = tlp.msg_code();
     if (tlp.tc() != 0) return;
-    if (src != UPSTREAM_PORT && code >= MSG_ASSERT_INTA && code <= MSG_DEASSERT_INTA + 3) begin
+    if (src != UPSTREAM_PORT && code >= MSG_ASSERT_INTA && code <= MSG_DEASSERT_INTD) begin
       if (!wires_live(src)) begin
         note($sformatf("port %0d INTx message ignored", src));
         return;

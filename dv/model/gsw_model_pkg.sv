@@ -71,10 +71,19 @@ package gsw_model_pkg;
   localparam logic [31:0] UNC_SEV_RESET   = 32'h0006_2030;
   localparam logic [31:0] COR_MASK_RESET  = 32'h0000_2000;
 
-  // Error message codes
-  localparam logic [7:0] MSG_ERR_COR      = 8'h30;
-  localparam logic [7:0] MSG_ERR_NONFATAL = 8'h31;
-  localparam logic [7:0] MSG_ERR_FATAL    = 8'h33;
+  // Message codes
+  localparam logic [7:0] MSG_UNLOCK        = 8'h00;
+  localparam logic [7:0] MSG_PME_TURN_OFF  = 8'h19;
+  localparam logic [7:0] MSG_PME_TO_ACK    = 8'h1B;
+  localparam logic [7:0] MSG_ASSERT_INTA   = 8'h20;
+  localparam logic [7:0] MSG_DEASSERT_INTA = 8'h24;
+  localparam logic [7:0] MSG_DEASSERT_INTD = 8'h27;
+  localparam logic [7:0] MSG_ERR_COR       = 8'h30;
+  localparam logic [7:0] MSG_ERR_NONFATAL  = 8'h31;
+  localparam logic [7:0] MSG_ERR_FATAL     = 8'h33;
+  localparam logic [7:0] MSG_SLOT_POWER    = 8'h50;
+  localparam logic [7:0] MSG_VENDOR_0      = 8'h7E;
+  localparam logic [7:0] MSG_VENDOR_1      = 8'h7F;
 
   // ==========================================================================
   // TLP transaction
@@ -742,6 +751,19 @@ package gsw_model_pkg;
     ROUTE_MALFORMED
   } route_kind_e;
 
+  // Rows of the internal function's message table, in the order they are tried
+  typedef enum int {
+    MSG_ROW_OTHER_TC,
+    MSG_ROW_BCAST_DATA,
+    MSG_ROW_COPY,
+    MSG_ROW_ERR,
+    MSG_ROW_INTX,
+    MSG_ROW_PME_TO_ACK,
+    MSG_ROW_SLOT_POWER,
+    MSG_ROW_VENDOR_1,
+    MSG_ROW_UNSUPPORTED
+  } msg_row_e;
+
   typedef struct {
     route_kind_e kind;
     int          dest;
@@ -1229,6 +1251,9 @@ package gsw_model_pkg;
       end else if (src != UPSTREAM_PORT && !bridges[UPSTREAM_PORT].bus_in_range(bus)) begin
         result.kind = ROUTE_FORWARD;
         result.dest = UPSTREAM_PORT;
+      end else if (src == UPSTREAM_PORT && bridges[UPSTREAM_PORT].claims_buses() &&
+                   bus == internal_bus()) begin
+        result.kind = ROUTE_INTERNAL;
       end else if (src != UPSTREAM_PORT) begin
         // A bus inside the switch that no downstream bridge claims is the internal
         // bus, which takes no request from below
@@ -1297,19 +1322,55 @@ package gsw_model_pkg;
       return result;
     endfunction
 
-    function bit is_internal_message(gsw_ref_tlp tlp);
+    // The first row of the message table that matches. A row that names a code
+    // takes it only with the routing of the Base Specification for that code.
+    function msg_row_e message_row(int src, gsw_ref_tlp tlp);
       logic [7:0] code;
-      code = tlp.msg_code();
-      return (code >= 8'h20 && code <= 8'h27) || code == 8'h30 || code == 8'h31 ||
-             code == 8'h33 || code == 8'h1B;
+      logic [2:0] routing;
+      bit         vendor;
+      bit         below;
+      code    = tlp.msg_code();
+      routing = tlp.msg_route();
+      vendor  = code == MSG_VENDOR_0 || code == MSG_VENDOR_1;
+      below   = src != UPSTREAM_PORT;
+      if (tlp.tc() != 0 && !(vendor && routing != MSG_ROUTE_BCAST)) begin
+        return MSG_ROW_OTHER_TC;
+      end
+      if (!below && routing == MSG_ROUTE_BCAST) begin
+        if (tlp.has_data()) begin
+          return MSG_ROW_BCAST_DATA;
+        end
+        if (vendor || code == MSG_PME_TURN_OFF || code == MSG_UNLOCK) begin
+          return MSG_ROW_COPY;
+        end
+      end
+      if (below && routing == MSG_ROUTE_RC && is_err_message(tlp)) begin
+        return MSG_ROW_ERR;
+      end
+      if (below && routing == MSG_ROUTE_LOCAL && code >= MSG_ASSERT_INTA &&
+          code <= MSG_DEASSERT_INTD) begin
+        return MSG_ROW_INTX;
+      end
+      if (below && routing == MSG_ROUTE_GATHER && code == MSG_PME_TO_ACK) begin
+        return MSG_ROW_PME_TO_ACK;
+      end
+      if (!below && routing == MSG_ROUTE_LOCAL && code == MSG_SLOT_POWER) begin
+        return MSG_ROW_SLOT_POWER;
+      end
+      if (code == MSG_VENDOR_1) begin
+        return MSG_ROW_VENDOR_1;
+      end
+      return MSG_ROW_UNSUPPORTED;
     endfunction
 
+    // A message of the last row is an Unsupported Request, like one that routing
+    // refuses, so it is logged once either way
     function route_t route_message(int src, gsw_ref_tlp tlp);
       route_t result;
       result = route_without_dest(src, ROUTE_INTERNAL);
       unique case (tlp.msg_route())
-        MSG_ROUTE_RC, MSG_ROUTE_GATHER: begin
-          if (is_internal_message(tlp)) begin
+        MSG_ROUTE_RC: begin
+          if (is_err_message(tlp)) begin
             result.kind = ROUTE_INTERNAL;
           end else if (src != UPSTREAM_PORT) begin
             result.kind = ROUTE_FORWARD;
@@ -1319,10 +1380,16 @@ package gsw_model_pkg;
             result.reason = "upstream-bound message from port 0";
           end
         end
+        MSG_ROUTE_GATHER: begin
+          if (src == UPSTREAM_PORT) begin
+            result.kind   = ROUTE_UR;
+            result.reason = "gathered message from port 0";
+          end
+        end
         MSG_ROUTE_BCAST: begin
           if (src == UPSTREAM_PORT) begin
             result.kind = ROUTE_BROADCAST;
-          end else begin
+          end else if (tlp.msg_code() != MSG_VENDOR_1) begin
             result.kind   = ROUTE_UR;
             result.reason = "broadcast from below";
           end
@@ -1331,6 +1398,12 @@ package gsw_model_pkg;
         MSG_ROUTE_ID:   result = route_id(src, tlp.target_bus());
         default:        result.kind = ROUTE_INTERNAL;
       endcase
+
+      if ((result.kind == ROUTE_INTERNAL || result.kind == ROUTE_BROADCAST) &&
+          message_row(src, tlp) == MSG_ROW_UNSUPPORTED) begin
+        result.kind   = ROUTE_UR;
+        result.reason = "unsupported message";
+      end
       return result;
     endfunction
 
@@ -2522,16 +2595,19 @@ package gsw_model_pkg;
           end
         end
         ROUTE_INTERNAL: begin
-          if (model.is_err_message(tlp)) begin
-            model.receive_err_message(src, tlp);
-            take_model_events();
-          end else if (tlp.is_msg()) begin
-            irq.message_in(src, tlp);
-          end
+          unique case (model.message_row(src, tlp))
+            MSG_ROW_ERR: begin
+              model.receive_err_message(src, tlp);
+              take_model_events();
+            end
+            MSG_ROW_INTX, MSG_ROW_PME_TO_ACK: irq.message_in(src, tlp);
+            default: begin
+            end
+          endcase
         end
         ROUTE_BROADCAST: begin
-          irq.broadcast_in(tlp);
-          if (!tlp.has_data() && tlp.tc() == 0) begin
+          if (model.message_row(src, tlp) == MSG_ROW_COPY) begin
+            irq.broadcast_in(tlp);
             for (int port = 1; port < NUM_PORTS; port++) begin
               if (model.port_active[port]) begin
                 // Copies carry port 0 as source, so they keep the order of its posted
