@@ -730,6 +730,148 @@ task automatic test_msg_table();
 endtask
 
 // ============================================================================
+// Unsupported messages
+// ============================================================================
+localparam bit [31:0] UNC_UNSUPPORTED_ONLY = 32'h0010_0000;
+localparam bit [31:0] COR_ADVISORY_BIT     = 32'h0000_2000;
+localparam bit [31:0] BRIDGE0_SEV_UR_FATAL = 32'h0016_2010;
+
+// One message alone, then the AER registers of its bridge read, checked and
+// cleared. A header with data carries the single data DW 00000001.
+task automatic msg_log_case(input int port, input bit [31:0] word0, input bit [31:0] word1,
+                            input bit [31:0] word2, input bit [31:0] word3, input bit logged,
+                            input string name);
+  /*verilator no_inline_task*/
+  dw_q_t       header;
+  dw_q_t       data;
+  logic [31:0] drop_before;
+  logic [31:0] value;
+  int          logged_before;
+
+  header.push_back(word0);
+  header.push_back(word1);
+  header.push_back(word2);
+  header.push_back(word3);
+  if (word0[30]) data.push_back(32'h0000_0001);
+  axi_read(AXI_INT_MSG_DROP, drop_before);
+  logged_before = model_env.model.errors_logged;
+  tb_note($sformatf("port %0d: %s", port, name));
+  partners[port].send(tlp_raw(header, data));
+  settle_errors();
+
+  // Unsupported Request with its header, never advisory
+  axi_read(cfg_window(port, CFG_AER_UNC_STS), value);
+  if (value != (logged ? UNC_UNSUPPORTED_ONLY : 32'h0)) begin
+    tb_error($sformatf("port %0d, %s: uncorrectable status %08h", port, name, value));
+  end
+  axi_read(cfg_window(port, CFG_AER_COR_STS), value);
+  if ((value & COR_ADVISORY_BIT) != 0) begin
+    tb_error($sformatf("port %0d, %s: correctable status %08h", port, name, value));
+  end
+  if (logged) begin
+    axi_read(cfg_window(port, CFG_AER_POINTER), value);
+    if (value[4:0] != 5'd20) begin
+      tb_error($sformatf("port %0d, %s: First Error Pointer %0d", port, name, value[4:0]));
+    end
+    foreach (header[index]) begin
+      axi_read(cfg_window(port, CFG_AER_HEADER + 4 * index), value);
+      if (value != header[index]) begin
+        tb_error($sformatf("port %0d, %s: Header Log DW %0d %08h, expected %08h", port, name,
+                           index, value, header[index]));
+      end
+    end
+  end
+  if (model_env.model.errors_logged - logged_before != int'(logged)) begin
+    tb_error($sformatf("port %0d, %s: the model logged %0d errors", port, name,
+                       model_env.model.errors_logged - logged_before));
+  end
+  check_err_regs(port);
+  check_counter(AXI_INT_MSG_DROP, drop_before, 1, $sformatf("port %0d, %s: INT_MSG_DROP", port,
+                                                            name));
+  clear_err_status(port);
+endtask
+
+// Messages of the last row of the message table and those that routing
+// refuses are logged once at the bridge of their arrival port. A TC1 message
+// and a broadcast with data from port 0 are discarded without an error.
+task automatic test_msg_unsupported_log();
+  bit          ok;
+  int          mark;
+  logic [31:0] value;
+
+  irq_bring_up();
+  for (int bridge = 0; bridge < NUM_PORTS; bridge++) check_err_regs(bridge);
+
+  // Last row, from the partner of port 7
+  msg_log_case(7, 32'h3400_0000, 32'h3900_007E, 32'h0000_1AF4, 32'h0000_0000, 1'b1,
+               "Vendor_Defined Type 0, local");
+  msg_log_case(7, 32'h7400_0001, 32'h3900_0050, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "Set_Slot_Power_Limit");
+  msg_log_case(7, 32'h3400_0000, 32'h3900_0010, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "LTR");
+  msg_log_case(7, 32'h3500_0000, 32'h3900_001F, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "code 1F, gathered");
+
+  // Last row, from the partner of port 0
+  msg_log_case(0, 32'h3400_0000, 32'h0010_007E, 32'h0000_1AF4, 32'h0000_0000, 1'b1,
+               "Vendor_Defined Type 0, local");
+  msg_log_case(0, 32'h3200_0000, 32'h0010_007E, 32'h0200_0000, 32'h0000_0000, 1'b1,
+               "Vendor_Defined Type 0 by ID to the internal bus");
+  msg_log_case(0, 32'h3000_0000, 32'h0010_0030, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "ERR_COR");
+  msg_log_case(0, 32'h3400_0000, 32'h0010_0020, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "Assert_INTA");
+  msg_log_case(0, 32'h3400_0000, 32'h0010_0025, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "Deassert_INTB");
+
+  // Refused by routing
+  msg_log_case(7, 32'h3300_0000, 32'h3900_0019, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "PME_Turn_Off");
+  msg_log_case(0, 32'h3500_0000, 32'h0010_001B, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "PME_TO_Ack");
+  msg_log_case(0, 32'h3000_0000, 32'h0010_0018, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "PM_PME");
+
+  // First two rows
+  msg_log_case(7, 32'h3410_0000, 32'h3900_0010, 32'h0000_0000, 32'h0000_0000, 1'b0,
+               "LTR on TC1");
+  msg_log_case(0, 32'h7300_0001, 32'h0010_007E, 32'h0000_1AF4, 32'h0000_0000, 1'b0,
+               "Vendor_Defined Type 0 broadcast with data");
+
+  // Reported by severity: ERR_NONFATAL under the Non-Fatal and UR Reporting
+  // Enables, and ERR_FATAL under SERR# Enable and UR Reporting Enable
+  mark = model_env.egress_log[0].size();
+  set_reporting(7, 4'b1010, 1'b0);
+  err_cfg_write(0, CFG_AER_UNC_SEV, BRIDGE0_SEV_UR_FATAL, 4'hF);
+  set_reporting(0, 4'b1000, 1'b1);
+  msg_log_case(7, 32'h3400_0000, 32'h3900_0010, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "LTR, reported");
+  msg_log_case(0, 32'h3400_0000, 32'h0010_0020, 32'h0000_0000, 32'h0000_0000, 1'b1,
+               "Assert_INTA, reported");
+  irq_settle();
+  check_err_messages(mark, 7, 0, 0, 1, 0, 0, "unsupported message, non-fatal");
+  check_err_messages(mark, 0, 0, 0, 0, 1, 1, "unsupported message, fatal");
+
+  // Containment of port 7 with Trigger Enable 10, reported by the trigger alone
+  mark = model_env.egress_log[0].size();
+  set_dpc(7, 2'b10, 1'b0);
+  msg_log_case(7, 32'h3400_0000, 32'h3900_007E, 32'h0000_1AF4, 32'h0000_0000, 1'b1,
+               "Vendor_Defined Type 0, local, contained");
+  axi_read(cfg_window(7, CFG_DPC_STS), value);
+  if (value[2:0] != 3'b001) tb_error($sformatf("port 7: DPC status %08h", value));
+  check_err_messages(mark, 7, 0, 0, 0, 0, 0, "unsupported message, containment");
+  release_dpc(7);
+  wait_links_active(8'h80, 20000, ok);
+  if (!ok) tb_error("port 7 did not return after the release");
+  set_dpc(7, 2'b00, 1'b0);
+  set_reporting(7, 4'b0000, 1'b0);
+  set_reporting(0, 4'b0000, 1'b0);
+
+  model_close();
+  for (int bridge = 0; bridge < NUM_PORTS; bridge++) check_err_regs(bridge);
+endtask
+
+// ============================================================================
 // Surprise removal
 // ============================================================================
 task automatic test_hp_surprise_removal();
@@ -1022,6 +1164,7 @@ task automatic gsw_run_irq_test(input string name, output bit found);
     "pme_turn_off":        `GSW_TEST(test_pme_turn_off())
     "random_mix_irq":      `GSW_TEST(test_random_mix_irq())
     "msg_table":           `GSW_TEST(test_msg_table())
+    "msg_unsupported_log": `GSW_TEST(test_msg_unsupported_log())
     "intx_busy":           `GSW_TEST(test_intx_busy())
     "msi_busy":            `GSW_TEST(test_msi_busy())
     default:               found = 1'b0;
