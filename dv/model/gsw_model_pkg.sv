@@ -1364,7 +1364,8 @@ package gsw_model_pkg;
     endfunction
 
     // A message of the last row is an Unsupported Request, like one that routing
-    // refuses, so it is logged once either way
+    // refuses, so it is logged once either way. A poisoned one has its error
+    // logged at the ingress already.
     function route_t route_message(int src, gsw_ref_tlp tlp);
       route_t result;
       result = route_without_dest(src, ROUTE_INTERNAL);
@@ -1399,7 +1400,7 @@ package gsw_model_pkg;
         default:        result.kind = ROUTE_INTERNAL;
       endcase
 
-      if ((result.kind == ROUTE_INTERNAL || result.kind == ROUTE_BROADCAST) &&
+      if ((result.kind == ROUTE_INTERNAL || result.kind == ROUTE_BROADCAST) && !tlp.dw0().ep &&
           message_row(src, tlp) == MSG_ROW_UNSUPPORTED) begin
         result.kind   = ROUTE_UR;
         result.reason = "unsupported message";
@@ -2535,6 +2536,13 @@ package gsw_model_pkg;
                  route.kind.name(), route.dest, route.reason);
       end
 
+      // A poisoned TLP is logged at its ingress whether it is forwarded or taken by the
+      // internal function, and is then not logged again as a message of the last row
+      if (tlp.dw0().ep && (route.kind == ROUTE_FORWARD || route.kind == ROUTE_CONVERT ||
+                           route.kind == ROUTE_INTERNAL || route.kind == ROUTE_BROADCAST)) begin
+        log_tlp_error(src, UNC_POISONED, 1'b1, tlp);
+      end
+
       unique case (route.kind)
         ROUTE_FORWARD, ROUTE_CONVERT: begin
           expected = tlp.clone();
@@ -2542,9 +2550,6 @@ package gsw_model_pkg;
             expected.dws[0][28:24] = TYPE_CFG0;
           end
           expected.egress_vc = route_vc;
-          if (tlp.dw0().ep) begin
-            log_tlp_error(src, UNC_POISONED, 1'b1, tlp);
-          end
           if (contain_settled(route.dest)) begin
             expected.optional    = 1'b1;
             expected.forbidden   = 1'b1;
