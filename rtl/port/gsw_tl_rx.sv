@@ -54,6 +54,7 @@ module gsw_tl_rx
   // Header fields decoded on the first beat
   typedef struct packed {
     entry_dws_t  dws;
+    logic        prefixed;
     logic        four_dw;
     logic        has_data;
     logic        digest;
@@ -183,7 +184,8 @@ module gsw_tl_rx
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     hdr_dw0_t           dw0;
-    hdr_dw0_t           credit_dw0;
+    hdr_dw0_t           tlp_dw0;
+    logic               prefixed;
     logic [DW_BITS-1:0] dw1;
     logic [DW_BITS-1:0] dw2;
     logic [DW_BITS-1:0] dw3;
@@ -203,35 +205,43 @@ module gsw_tl_rx
     info1     = '0;
     info1.dws = {tlp_i.data[5], dw3, dw2, dw1, tlp_i.data[1]};
 
-    // Credits and VC from the Length field, whatever payload follows
-    credit_dw0 = behind_prefixes(info1.dws);
-    credit_dw  = (credit_dw0.length == '0) ? 11'd1024 : {1'b0, credit_dw0.length};
-    credit_dw  = fmt_has_data(credit_dw0.fmt) ? credit_dw : '0;
+    // A prefixed TLP is malformed and discarded at its header. Its Fmt gives
+    // it no payload, and its TD bit is prefix content, not a digest.
+    prefixed = dw0.fmt == FMT_PREFIX;
+
+    // Credits, VC and TC checks from the header behind any prefix, and data
+    // credits from its Length field, whatever payload follows
+    tlp_dw0   = behind_prefixes(info1.dws);
+    credit_dw = (tlp_dw0.length == '0) ? 11'd1024 : {1'b0, tlp_dw0.length};
+    credit_dw = fmt_has_data(tlp_dw0.fmt) ? credit_dw : '0;
 
     length_dw    = (dw0.length == '0) ? 11'd1024 : {1'b0, dw0.length};
     pay_full     = fmt_has_data(dw0.fmt) ? length_dw : '0;
-    vc1          = next_route_i.vc1_enable && next_route_i.vc1_tc_map[credit_dw0.tc];
-    mapped       = vc1 || next_route_i.vc0_tc_map[credit_dw0.tc];
-    tc_zero_only = dw0.tlp_type == TYPE_IO || dw0.tlp_type == TYPE_CFG0
-                || dw0.tlp_type == TYPE_CFG1;
+    vc1          = next_route_i.vc1_enable && next_route_i.vc1_tc_map[tlp_dw0.tc];
+    mapped       = vc1 || next_route_i.vc0_tc_map[tlp_dw0.tc];
+    tc_zero_only = tlp_dw0.tlp_type == TYPE_IO || tlp_dw0.tlp_type == TYPE_CFG0
+                || tlp_dw0.tlp_type == TYPE_CFG1;
 
+    info1.prefixed     = prefixed;
     info1.four_dw      = fmt_is_4dw(dw0.fmt);
     info1.has_data     = fmt_has_data(dw0.fmt);
-    info1.digest       = dw0.td;
+    info1.digest       = dw0.td && !prefixed;
     info1.too_long     = pay_full > 11'(MAX_PAYLOAD_DW);
     info1.pay_dw       = pay_dw_t'(pay_full);
     info1.format_bad   = !fmt_type_legal(dw0.fmt, dw0.tlp_type);
-    info1.tc_bad       = !mapped || (tc_zero_only && dw0.tc != '0);
+    info1.tc_bad       = !mapped || (tc_zero_only && tlp_dw0.tc != '0);
     info1.vc           = vc_id_t'(vc1);
-    info1.cls          = tlp_class(credit_dw0.fmt, credit_dw0.tlp_type);
+    info1.cls          = tlp_class(tlp_dw0.fmt, tlp_dw0.tlp_type);
     info1.data_credits = len_credit_t'((12'(credit_dw) + 12'd3) >> 2);
     info1.order_id     = dw1[31:16];
 
-    expected1 = dw_count_t'(pay_full) + (fmt_is_4dw(dw0.fmt) ? 12'd6 : 12'd5) + dw_count_t'(dw0.td);
+    expected1 = dw_count_t'(pay_full) + (fmt_is_4dw(dw0.fmt) ? 12'd6 : 12'd5)
+              + dw_count_t'(info1.digest);
 
+    // A prefixed TLP asks for no route, so it is never converted
     route_req              = '0;
     route_req.valid        = sop1;
-    route_req.kind         = route_kind(dw0.tlp_type, dw1[7:0]);
+    route_req.kind         = prefixed ? ROUTE_UNSUPP : route_kind(dw0.tlp_type, dw1[7:0]);
     route_req.addr         = fmt_is_4dw(dw0.fmt) ? {dw2, dw3[31:2], 2'b00} : {32'h0, dw2[31:2], 2'b00};
     route_req.bus          = dw2[31:24];
     route_req.device_num   = dw2[23:19];
@@ -393,13 +403,15 @@ module gsw_tl_rx
       dw0.tlp_type = TYPE_CFG0;
     end
 
+    // A prefixed TLP keeps the DWs received, in its descriptor and in its
+    // Header Log, and carries no ordering or poison attribute.
     desc         = '0;
     desc.dws     = info3_q.dws;
     desc.dws[0]  = dword_t'(dw0);
-    if (!info3_q.four_dw) begin
+    if (!info3_q.prefixed && !info3_q.four_dw) begin
       desc.dws[4] = '0;
     end
-    if (!info3_q.has_data && !info3_q.digest) begin
+    if (!info3_q.prefixed && !info3_q.has_data && !info3_q.digest) begin
       desc.dws[info3_q.four_dw ? 4 : 3] = '0;
     end
     desc.dest         = dest;
@@ -412,11 +424,13 @@ module gsw_tl_rx
     // port and the core returns only its header credit.
     desc.data_credits = drop_early ? '0 : tlp_credit_t'(info3_q.data_credits);
     desc.inline_data  = inline_data;
-    desc.relaxed      = dw0.ro;
-    desc.id_ordered   = dw0.ido;
-    desc.order_id     = info3_q.order_id;
-    desc.poisoned     = dw0.ep;
     desc.acs_abort    = !drop_early && route_rsp.acs_violation;
+    if (!info3_q.prefixed) begin
+      desc.relaxed    = dw0.ro;
+      desc.id_ordered = dw0.ido;
+      desc.order_id   = info3_q.order_id;
+      desc.poisoned   = dw0.ep;
+    end
 
     start_state               = '0;
     start_state.four_dw       = info3_q.four_dw;
@@ -424,7 +438,7 @@ module gsw_tl_rx
                               : cell_idx_t'((9'(info3_q.pay_dw) + 9'd7) >> 3);
     start_state.malformed     = malformed_hdr;
     start_state.overflow      = overflow_i;
-    start_state.poisoned      = dw0.ep;
+    start_state.poisoned      = desc.poisoned;
     start_state.unsupported   = route_rsp.unsupported;
     start_state.unexpected    = route_rsp.unexpected;
     start_state.acs_violation = route_rsp.acs_violation;
@@ -433,7 +447,7 @@ module gsw_tl_rx
     start_state.cls           = info3_q.cls;
     start_state.data_credits  = info3_q.data_credits;
     start_state.hdr           = info3_q.dws[HDR_LOG_DWS-1:0];
-    if (!info3_q.four_dw) begin
+    if (!info3_q.prefixed && !info3_q.four_dw) begin
       start_state.hdr[3] = '0;
     end
   end
@@ -647,6 +661,8 @@ module gsw_tl_rx
   `GSW_ASSERT(rx_credits_fit_field, sop2 |-> info2_q.data_credits <= len_credit_t'(1024 / 4))
   `GSW_ASSERT(rx_stored_credits_fit,
               sop3 && !drop_early |-> info3_q.data_credits <= len_credit_t'(MAX_DATA_CREDITS))
+  `GSW_ASSERT(rx_prefix_discarded,
+              sop3 && info3_q.prefixed |-> malformed_hdr && !route_rsp.convert && !start_state.digest)
   `GSW_ASSERT(rx_hold_no_overflow, !(hold_q.valid && body_cell.valid && tail_cell.valid))
   `GSW_ASSERT(rx_nullify_at_end, beat2_q.valid && beat2_q.nullify |-> beat2_q.eop)
   `GSW_COVER(rx_cell_held, hold_q.valid)
