@@ -330,8 +330,9 @@ Each TLP that passes its LCRC reports at most one of the errors below, the
 first in the table that applies, at the bridge of the ingress port. Each
 carries its 4-DW header in the AER Header Log (a 3-DW header is padded with a
 zero DW). For a TLP with a prefix the Header Log holds the first four DWs
-received, starting with the prefix. A TLP that fails its LCRC, is nullified or
-is squashed reports none of them.
+received, starting with the prefix. A TLP that ends within its first four DWs
+is logged with zero in place of the DWs it lacks. A TLP that fails its LCRC, is
+nullified or is squashed reports none of them.
 
 ====================== ===================================================== ==============================
 Error                  Condition                                             Outcome

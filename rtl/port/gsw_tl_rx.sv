@@ -450,6 +450,14 @@ module gsw_tl_rx
     if (!info3_q.prefixed && !info3_q.four_dw) begin
       start_state.hdr[3] = '0;
     end
+
+    // A TLP that ends within its first four DWs logs zero for the DWs it
+    // lacks, not its LCRC or the DLLPs after it.
+    for (int index = 0; index < HDR_LOG_DWS; index++) begin
+      if (beat3_q.eop && {1'b0, beat3_q.eop_lane} <= 4'(index + 1)) begin
+        start_state.hdr[index] = '0;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
