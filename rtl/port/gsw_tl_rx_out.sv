@@ -304,7 +304,7 @@ module gsw_tl_rx_out
       end_q.valid      <= end_pop;
       received_q.valid <= end_pop && link_good && !result_head.overflow;
       returned_q.valid <= end_pop && status == END_MALFORMED && result_head.early_drop;
-      tlp_rx_q         <= end_pop && status == END_GOOD;
+      tlp_rx_q         <= end_pop && link_good;
       if (end_pop) begin
         end_q.status            <= status;
         received_q.vc           <= result_head.vc;
