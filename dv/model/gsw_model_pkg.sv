@@ -149,6 +149,11 @@ package gsw_model_pkg;
       return dw0().fmt[0] ? 4 : 3;
     endfunction
 
+    // A TLP that starts with a prefix logs its first four DWs as received
+    function int logged_dws();
+      return (fmt() == FMT_PREFIX) ? 4 : hdr_dws();
+    endfunction
+
     function bit has_data();
       return dw0().fmt[1];
     endfunction
@@ -2355,7 +2360,7 @@ package gsw_model_pkg;
 
     function void log_tlp_error(int port, int bit_num, bit advisory, gsw_ref_tlp tlp);
       dword_t header[$];
-      for (int index = 0; index < tlp.hdr_dws() && index < tlp.dws.size(); index++) begin
+      for (int index = 0; index < tlp.logged_dws() && index < tlp.dws.size(); index++) begin
         header.push_back(tlp.dws[index]);
       end
       model.log_error(port, 1'b1, bit_num, advisory, header);
