@@ -337,18 +337,27 @@ always @(posedge clk) begin
   end
 end
 
-// Once idle, the switch offers port 0 exactly its initial advertisement
+// Once idle, the switch offers a port exactly its initial advertisement
 // again. Each step is compared with the room seen after the step before, so
 // that credits lost or gained earlier are not charged to it again.
-int discard_hdr_seen[2][3];
-int discard_data_seen[2][3];
+int discard_hdr_seen[NUM_PORTS][2][3];
+int discard_data_seen[NUM_PORTS][2][3];
 
-function automatic bit offered_as_seen();
+function automatic void offered_from_init(input int port);
   for (int vc = 0; vc < 2; vc++) begin
-    if (partners[0].phase[vc] != FC_DONE) continue;
+    discard_hdr_seen[port][vc]  = partners[port].init_hdr[vc];
+    discard_data_seen[port][vc] = partners[port].init_data[vc];
+  end
+endfunction
+
+function automatic bit offered_as_seen(input int port);
+  for (int vc = 0; vc < 2; vc++) begin
+    if (partners[port].phase[vc] != FC_DONE) continue;
     for (int cls = 0; cls < 3; cls++) begin
-      if ((!partners[0].inf_hdr[vc][cls] && offered_hdr(0, vc, cls) != discard_hdr_seen[vc][cls]) ||
-          (!partners[0].inf_data[vc][cls] && offered_data(0, vc, cls) != discard_data_seen[vc][cls])) begin
+      if ((!partners[port].inf_hdr[vc][cls] &&
+           offered_hdr(port, vc, cls) != discard_hdr_seen[port][vc][cls]) ||
+          (!partners[port].inf_data[vc][cls] &&
+           offered_data(port, vc, cls) != discard_data_seen[port][vc][cls])) begin
         return 1'b0;
       end
     end
@@ -356,13 +365,14 @@ function automatic bit offered_as_seen();
   return 1'b1;
 endfunction
 
-task automatic check_offered_again(input string step);
+task automatic check_offered_again(input string step, input int port = 0);
   /*verilator no_inline_task*/
   bit exact;
   settle(40000);
   if (!partners_quiet()) begin
-    tb_error($sformatf("after %s: port 0 still holds %0d TLPs unsent", step, partners[0].tx_q.size()));
-    partners[0].tx_q.delete();
+    tb_error($sformatf("after %s: port %0d still holds %0d TLPs unsent", step, port,
+                       partners[port].tx_q.size()));
+    partners[port].tx_q.delete();
     settle(40000);
   end
 
@@ -370,41 +380,43 @@ task automatic check_offered_again(input string step);
   exact = 1'b0;
   for (int waited = 0; waited < 2000 && !exact; waited++) begin
     @(posedge clk);
-    exact = offered_as_seen();
+    exact = offered_as_seen(port);
   end
 
   for (int vc = 0; vc < 2; vc++) begin
-    if (partners[0].phase[vc] != FC_DONE) continue;
+    if (partners[port].phase[vc] != FC_DONE) continue;
     for (int cls = 0; cls < 3; cls++) begin
-      $display("NOTE  after %s: port 0 VC%0d class %0d offers %0d/%0d header and %0d/%0d data credits",
-               step, vc, cls, offered_hdr(0, vc, cls), partners[0].init_hdr[vc][cls],
-               offered_data(0, vc, cls), partners[0].init_data[vc][cls]);
-      discard_hdr_seen[vc][cls]  = offered_hdr(0, vc, cls);
-      discard_data_seen[vc][cls] = offered_data(0, vc, cls);
+      $display("NOTE  after %s: port %0d VC%0d class %0d offers %0d/%0d header and %0d/%0d data credits",
+               step, port, vc, cls, offered_hdr(port, vc, cls), partners[port].init_hdr[vc][cls],
+               offered_data(port, vc, cls), partners[port].init_data[vc][cls]);
+      discard_hdr_seen[port][vc][cls]  = offered_hdr(port, vc, cls);
+      discard_data_seen[port][vc][cls] = offered_data(port, vc, cls);
     end
   end
   if (!exact) begin
-    tb_error($sformatf("after %s: the credits port 0 offers changed, so they are not its initial advertisement",
-                       step));
+    tb_error($sformatf("after %s: the credits port %0d offers changed, so they are not its initial advertisement",
+                       step, port));
   end
 endtask
 
-// TLPs of one class from port 0 leave its partner within the bound
-task automatic check_class_flows(input tlp_class_e cls, input int tc, input string step);
+// TLPs of one class into a port leave its partner within the bound. Requests
+// go to port 2, and port 2 reads from the port for completions.
+task automatic check_class_flows(input tlp_class_e cls, input int tc, input string step,
+                                 input int port = 0);
   /*verilator no_inline_task*/
   for (int count = 0; count < 6; count++) begin
     case (cls)
-      CLASS_P:   partners[0].send(make_write(0, 2, 128, tc));
-      CLASS_NP:  partners[0].send(make_read(0, 2, 16, tc));
-      default:   partners[2].send(make_read(2, 0, 64, tc));
+      CLASS_P:   partners[port].send(make_write(port, 2, 128, tc));
+      CLASS_NP:  partners[port].send(make_read(port, 2, 16, tc));
+      default:   partners[2].send(make_read(2, port, 64, tc));
     endcase
   end
   for (int waited = 0; waited < 20000 && !partners_quiet(); waited++) @(posedge clk);
   if (!partners_quiet()) begin
-    tb_error($sformatf("after %s: %s traffic stalled with %0d TLPs unsent at port 0", step,
-                       cls.name(), partners[0].tx_q.size()));
+    tb_error($sformatf("after %s: %s traffic stalled with %0d TLPs unsent at port %0d", step,
+                       cls.name(), partners[port].tx_q.size(), port));
   end
-  check_offered_again({step, " and traffic"});
+  check_offered_again({step, " and traffic"}, port);
 endtask
 
 // A prefix DW 90000000 ahead of a 3-DW header and its payload
@@ -445,10 +457,7 @@ task automatic test_discard_credits();
   bring_up(8'b0000_0101);
   auto_complete_all(1'b1);
   keep_received(1'b0);
-  for (int vc = 0; vc < 2; vc++) begin
-    discard_hdr_seen[vc]  = partners[0].init_hdr[vc];
-    discard_data_seen[vc] = partners[0].init_data[vc];
-  end
+  offered_from_init(0);
   check_offered_again("bring-up");
 
   // Length 129 with its 129 DWs, over the maximum payload
