@@ -1185,6 +1185,149 @@ task automatic test_err_cor_upstream_down();
 endtask
 
 // ============================================================================
+// Header Log of prefixed TLPs
+// ============================================================================
+localparam logic [15:0] PORT_BYTES_RX = 16'h0048;
+
+// Counters that a discarded prefixed TLP may move: those of the internal
+// function, the drops of every port, and TLP_RX and BYTES_RX of its port last
+function automatic void discard_counters(input int port, output logic [15:0] addresses[$]);
+  addresses.delete();
+  for (logic [15:0] address = AXI_COUNTER_FIRST; address <= AXI_COUNTER_LAST; address += 4) begin
+    addresses.push_back(address);
+  end
+  for (int other = 0; other < NUM_PORTS; other++) begin
+    addresses.push_back(port_reg(other, PORT_POSTED_DROP));
+    addresses.push_back(port_reg(other, PORT_CPL_DROP));
+  end
+  addresses.push_back(port_reg(port, PORT_TLP_RX));
+  addresses.push_back(port_reg(port, PORT_BYTES_RX));
+endfunction
+
+// One TLP with prefixes, sent alone. It must be logged at the bridge of its
+// port as a Malformed TLP and nothing else, with the first four DWs received
+// in the Header Log, counted only as received, and its credits returned.
+task automatic prefix_case(input int port, input dw_q_t header, input dw_q_t data,
+                           input tlp_class_e cls, input int tc, input string label);
+  /*verilator no_inline_task*/
+  logic [15:0] addresses[$];
+  logic [31:0] start_values[$];
+  logic [31:0] value;
+  int          first;
+  int          rise;
+
+  discard_counters(port, addresses);
+  foreach (addresses[index]) begin
+    axi_read(addresses[index], value);
+    start_values.push_back(value);
+  end
+  first = model_env.egress_log[0].size();
+  partners[port].send(tlp_raw(header, data));
+  settle_errors();
+
+  // Malformed TLP at the bridge of the port and no other error anywhere
+  for (int bridge = 0; bridge < NUM_PORTS; bridge++) begin
+    axi_read(cfg_window(bridge, CFG_AER_UNC_STS), value);
+    if (value != ((bridge == port) ? 32'h0004_0000 : 32'h0)) begin
+      tb_error($sformatf("%s: bridge %0d uncorrectable status %08h", label, bridge, value));
+    end
+    axi_read(cfg_window(bridge, CFG_AER_COR_STS), value);
+    if (value != 32'h0) begin
+      tb_error($sformatf("%s: bridge %0d correctable status %08h", label, bridge, value));
+    end
+  end
+  axi_read(cfg_window(port, CFG_AER_POINTER), value);
+  if (value != 32'd18) tb_error($sformatf("%s: First Error Pointer register %08h", label, value));
+  for (int index = 0; index < 4; index++) begin
+    axi_read(cfg_window(port, CFG_AER_HEADER + 4 * index), value);
+    if (value != header[index]) begin
+      tb_error($sformatf("%s: Header Log DW %0d %08h, expected %08h", label, index, value,
+                         header[index]));
+    end
+  end
+  check_err_regs(port);
+  check_err_messages(first, port, 0, 0, 0, 1, 1, label);
+
+  // Received and discarded, with no drop counted
+  foreach (addresses[index]) begin
+    rise = 0;
+    if (index == addresses.size() - 2) rise = 1;
+    if (index == addresses.size() - 1) rise = 4 * (header.size() + data.size());
+    check_counter(addresses[index], start_values[index], rise,
+                  $sformatf("%s: counter %04h", label, addresses[index]));
+  end
+
+  clear_err_status(port);
+  check_err_regs(port);
+  check_class_flows(cls, tc, label, port);
+endtask
+
+// The prefix DW 90000000 ahead of a write with a 3-DW header at port 0, then
+// the same at port 4 and with other TLPs behind one prefix or two
+task automatic test_hdr_log_prefix();
+  dw_q_t header;
+  dw_q_t data;
+
+  discard_watch = 1'b1;
+  bring_up(8'b0000_0101);
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+  for (int port = 0; port <= 4; port += 4) begin
+    set_reporting(port, 4'b1111, 1'b1);
+    offered_from_init(port);
+    check_offered_again("bring-up", port);
+  end
+
+  // Memory write with a 3-DW header, at port 0 and at port 4
+  header = '{32'h9000_0000, 32'h4000_0002, 32'h0000_C7FF, 32'h8200_0200};
+  data   = '{32'hD0D0_0001, 32'hD0D0_0002};
+  prefix_case(0, header, data, CLASS_P, 0, "prefixed write at port 0");
+  prefix_case(4, header, data, CLASS_P, 0, "prefixed write at port 4");
+
+  // Memory write with a 4-DW header
+  header = '{32'h9000_0000, 32'h6000_0001, 32'h0000_C80F, 32'h0000_0011, 32'h0000_0100};
+  data   = '{32'hD0D0_0003};
+  prefix_case(0, header, data, CLASS_P, 0, "prefixed 4-DW write");
+
+  // Memory read
+  header = '{32'h9000_0000, 32'h0000_0001, 32'h0000_C90F, 32'h8200_0400};
+  data.delete();
+  prefix_case(0, header, data, CLASS_NP, 0, "prefixed read");
+
+  // Vendor_Defined Type 1 message, local
+  header = '{32'h9000_0000, 32'h3400_0000, 32'h0000_CA7F, 32'h0000_1AF4, 32'h0000_0000};
+  prefix_case(0, header, data, CLASS_P, 0, "prefixed message");
+
+  // Completion with one DW
+  header = '{32'h9000_0000, 32'h4A00_0001, 32'h0000_0004, 32'h0300_CB00};
+  data   = '{32'hD0D0_0004};
+  prefix_case(0, header, data, CLASS_CPL, 0, "prefixed completion");
+
+  // Two prefixes
+  header = '{32'h8E00_1234, 32'h9000_0000, 32'h4000_0002, 32'h0000_CCFF, 32'h8200_0500};
+  data   = '{32'hD0D0_0005, 32'hD0D0_0006};
+  prefix_case(0, header, data, CLASS_P, 0, "two prefixes");
+
+  // TD set, with the digest after the payload
+  header = '{32'h9000_0000, 32'h4000_8002, 32'h0000_CDFF, 32'h8200_0600};
+  data   = '{32'hD0D0_0007, 32'hD0D0_0008, 32'hD16E_57ED};
+  prefix_case(0, header, data, CLASS_P, 0, "prefixed write with a digest");
+
+  // Length 5 with two DWs of payload
+  header = '{32'h9000_0000, 32'h4000_0005, 32'h0000_CEFF, 32'h8200_0700};
+  data   = '{32'hD0D0_0009, 32'hD0D0_000A};
+  prefix_case(0, header, data, CLASS_P, 0, "prefixed write of a wrong Length");
+
+  // TC7, which is on VC1
+  header = '{32'h9000_0000, 32'h4070_0002, 32'h0000_CFFF, 32'h8200_0800};
+  data   = '{32'hD0D0_000B, 32'hD0D0_000C};
+  prefix_case(0, header, data, CLASS_P, 7, "prefixed write on TC7");
+
+  model_close(60000);
+  discard_watch = 1'b0;
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_err_test(input string name, output bit found);
@@ -1203,6 +1346,7 @@ task automatic gsw_run_err_test(input string name, output bit found);
     "empty_port_stream": `GSW_TEST(test_empty_port_stream())
     "err_serr_both":     `GSW_TEST(test_err_serr_both())
     "err_cor_upstream_down": `GSW_TEST(test_err_cor_upstream_down())
+    "hdr_log_prefix":    `GSW_TEST(test_hdr_log_prefix())
     default:             found = 1'b0;
   endcase
 endtask
