@@ -1060,8 +1060,6 @@ endtask
 // ============================================================================
 // Configuration decode and Unsupported Request logging
 // ============================================================================
-localparam int CFG_AER_POINTER = 'h158;
-localparam int CFG_AER_HEADER  = 'h15C;
 localparam int CFG_PCIE_CAP    = 'h40;
 
 // One host request that bridge 0 must answer with UR and log with its header.

@@ -38,6 +38,18 @@ localparam bit [31:0] CMD_INTX_OFF    = 32'h0000_0406;
 localparam logic [15:0] AXI_INT_MSG_INTX   = 16'h0034;
 localparam logic [15:0] AXI_INT_MSG_OTHER  = 16'h003C;
 
+localparam bit [7:0]  CODE_UNLOCK       = 8'h00;
+localparam bit [7:0]  CODE_PM_NAK       = 8'h14;
+localparam bit [7:0]  CODE_PM_PME       = 8'h18;
+localparam bit [7:0]  CODE_ERR_COR      = 8'h30;
+localparam bit [7:0]  CODE_ERR_NONFATAL = 8'h31;
+localparam bit [7:0]  CODE_ERR_FATAL    = 8'h33;
+localparam bit [7:0]  CODE_SLOT_POWER   = 8'h50;
+localparam bit [7:0]  CODE_VENDOR_0     = 8'h7E;
+
+// Codes that no row of the message table names
+localparam bit [7:0]  UNKNOWN_CODES[3]  = '{8'h1F, 8'h40, 8'h7C};
+
 localparam bit [63:0] MSI_BASE      = 64'h0000_0000_FEE0_0000;
 localparam bit [63:0] MSI_BASE_HIGH = 64'h0000_0040_0000_0000;
 
@@ -666,10 +678,6 @@ endtask
 // port 0 are copied.
 task automatic test_msg_table();
   localparam logic [15:0] AXI_INT_MSG_ERR = 16'h0038;
-  localparam bit [7:0]    CODE_UNLOCK     = 8'h00;
-  localparam bit [7:0]    CODE_VENDOR_0   = 8'h7E;
-  localparam bit [7:0]    CODE_SLOT_POWER = 8'h50;
-  localparam bit [7:0]    CODE_ERR_COR    = 8'h30;
   localparam bit [7:0]    CODE_OBSOLETE   = 8'h41;
   bit [31:0] bcast_before;
   bit [31:0] intx_before;
@@ -726,6 +734,623 @@ task automatic test_msg_table();
   check_counter(AXI_INT_MSG_DROP, drop_before, 10, "INT_MSG_DROP");
   check_counter(AXI_INT_BCAST_DROP, bcast_drop_before, 0, "INT_BCAST_DROP");
   check_counter(AXI_INT_P_DROP, posted_drop_before, 0, "INT_POSTED_DROP");
+  model_close();
+endtask
+
+// ============================================================================
+// Message table, row by row
+// ============================================================================
+// Outcome of one message: sent on by routing, or taken by the internal
+// function under one row of its table
+typedef enum int {
+  TABLE_FORWARD,
+  TABLE_COPY,
+  TABLE_DISCARD,
+  TABLE_ERR,
+  TABLE_INTX,
+  TABLE_OTHER,
+  TABLE_UR
+} table_action_e;
+
+typedef struct {
+  int            port;
+  bit [7:0]      code;
+  bit [2:0]      route;
+  int            tc;
+  int            data_dws;
+  bit [31:0]     dw2;
+  bit [31:0]     dw3;
+  table_action_e action;
+  int            dest;
+} table_case_t;
+
+// INT_UR_CPL to INT_UP_DROP
+localparam logic [15:0] AXI_INT_COUNTERS = 16'h0024;
+localparam int          INT_COUNTERS     = 12;
+localparam int          COUNT_MSG_BCAST  = 3;
+localparam int          COUNT_MSG_INTX   = 4;
+localparam int          COUNT_MSG_ERR    = 5;
+localparam int          COUNT_MSG_OTHER  = 6;
+localparam int          COUNT_MSG_DROP   = 8;
+localparam int          COUNT_FWD_DROP   = 10;
+
+localparam bit [31:0]   UNC_UR           = 32'h0010_0000;
+localparam bit [4:0]    POINTER_UR       = 5'd20;
+localparam bit [15:0]   TABLE_VENDOR     = 16'h1AF4;
+localparam int          NO_REPORT        = -1;
+localparam int          TABLE_BRIDGES[3] = '{0, 2, 5};
+
+// In the prefetchable window of bridge 0 and of no downstream bridge
+localparam bit [63:0]   UPSTREAM_ONLY_MEMORY = {PREF_UPPER_BASE + 32'h1, 32'h2000_0000};
+
+// A message is taken and its results have left within a few hundred cycles.
+// The wait is bounded, so that a TLP the model owes in vain does not hold
+// every later message until the watchdog.
+localparam int unsigned TABLE_ACKED      = 3000;
+localparam int unsigned TABLE_OWED       = 300;
+
+table_case_t table_cases[$];
+logic [31:0] table_counts[INT_COUNTERS];
+int          table_report[NUM_PORTS];
+bit          table_masked[NUM_PORTS];
+
+function automatic string int_counter_name(input int index);
+  case (index)
+    0:       return "INT_UR_CPL";
+    1:       return "INT_POSTED_DROP";
+    2:       return "INT_CPL_DROP";
+    3:       return "INT_MSG_BCAST";
+    4:       return "INT_MSG_INTX";
+    5:       return "INT_MSG_ERR";
+    6:       return "INT_MSG_OTHER";
+    7:       return "INT_CA_CPL";
+    8:       return "INT_MSG_DROP";
+    9:       return "INT_BCAST_DROP";
+    10:      return "INT_ERR_FWD_DROP";
+    default: return "INT_UP_DROP";
+  endcase
+endfunction
+
+function automatic string route_name(input bit [2:0] route);
+  case (route)
+    ROUTE_TO_RC:   return "to the RC";
+    ROUTE_BY_ADDR: return "by address";
+    ROUTE_BY_ID:   return "by ID";
+    ROUTE_BCAST:   return "broadcast";
+    ROUTE_LOCAL:   return "local";
+    ROUTE_GATHER:  return "gathered";
+    default:       return "reserved routing";
+  endcase
+endfunction
+
+function automatic string table_name(input table_case_t entry);
+  return $sformatf("code %02h %s TC%0d with %0d data DWs from port %0d", entry.code,
+                   route_name(entry.route), entry.tc, entry.data_dws, entry.port);
+endfunction
+
+function automatic bit [63:0] window_address(input int port, input bit [63:0] offset);
+  return 64'(port_window(port)) + offset;
+endfunction
+
+// An address fills DWs 2 and 3, a target bus byte 8, and a vendor-defined
+// message carries its vendor ID in bytes 10 and 11
+function automatic table_case_t table_case(input int port, input bit [7:0] code,
+                                           input bit [2:0] route, input table_action_e action,
+                                           input int tc = 0, input int data_dws = 0,
+                                           input bit [63:0] target = 64'h0,
+                                           input int dest = -1);
+  table_case_t entry;
+  entry.port     = port;
+  entry.code     = code;
+  entry.route    = route;
+  entry.tc       = tc;
+  entry.data_dws = data_dws;
+  entry.action   = action;
+  entry.dest     = dest;
+  entry.dw2      = 32'h0;
+  entry.dw3      = 32'h0;
+  if (route == ROUTE_BY_ADDR) begin
+    {entry.dw2, entry.dw3} = target;
+  end else begin
+    if (route == ROUTE_BY_ID) entry.dw2[31:24] = target[7:0];
+    if (code == CODE_VENDOR_0 || code == CODE_VENDOR_1) entry.dw2[15:0] = TABLE_VENDOR;
+  end
+  return entry;
+endfunction
+
+function automatic void table_add(input int port, input bit [7:0] code, input bit [2:0] route,
+                                  input table_action_e action, input int tc = 0,
+                                  input int data_dws = 0, input bit [63:0] target = 64'h0,
+                                  input int dest = -1);
+  table_cases.push_back(table_case(port, code, route, action, tc, data_dws, target, dest));
+endfunction
+
+function automatic gsw_tlp table_message(input table_case_t entry);
+  dw_q_t data;
+  for (int index = 0; index < entry.data_dws; index++) begin
+    data.push_back(32'hDA7A_0000 + 32'(index));
+  end
+  return tlp_message(entry.code, entry.route, source_rid(entry.port), 8'h00, entry.dw2,
+                     entry.dw3, data, entry.tc);
+endfunction
+
+// ============================================================================
+// Expected table
+// ============================================================================
+// Messages from port 0 and from ports 2 and 5
+function automatic void table_fill();
+  table_cases.delete();
+
+  // TC other than 0
+  table_add(0, CODE_UNLOCK, ROUTE_BCAST, TABLE_DISCARD, 1);
+  table_add(0, CODE_PME_TURN_OFF, ROUTE_BCAST, TABLE_DISCARD, 2);
+  table_add(0, CODE_VENDOR_0, ROUTE_BCAST, TABLE_DISCARD, 3);
+  table_add(0, CODE_SLOT_POWER, ROUTE_LOCAL, TABLE_DISCARD, 4, 1);
+  table_add(0, UNKNOWN_CODES[2], ROUTE_LOCAL, TABLE_DISCARD, 5);
+  table_add(0, UNKNOWN_CODES[0], ROUTE_BY_ID, TABLE_DISCARD, 6, 0, INTERNAL_BUS);
+  table_add(2, CODE_ASSERT_INTA, ROUTE_LOCAL, TABLE_DISCARD, 1);
+  table_add(2, CODE_ERR_COR, ROUTE_TO_RC, TABLE_DISCARD, 2);
+  table_add(5, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_DISCARD, 3);
+  table_add(5, CODE_ERR_FATAL, ROUTE_TO_RC, TABLE_DISCARD, 1);
+  table_add(5, UNKNOWN_CODES[1], ROUTE_LOCAL, TABLE_DISCARD, 7);
+
+  // Vendor-defined and not broadcast, so TC other than 0 goes on to later rows
+  table_add(0, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER, 1);
+  table_add(0, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 2, 0, INTERNAL_BUS);
+  table_add(2, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR, 3);
+  table_add(5, CODE_VENDOR_1, ROUTE_GATHER, TABLE_OTHER, 2);
+
+  // Broadcast with data, port 0
+  table_add(0, CODE_UNLOCK, ROUTE_BCAST, TABLE_DISCARD, 0, 1);
+  table_add(0, CODE_PME_TURN_OFF, ROUTE_BCAST, TABLE_DISCARD, 0, 1);
+  table_add(0, CODE_VENDOR_1, ROUTE_BCAST, TABLE_DISCARD, 0, 2);
+  table_add(0, UNKNOWN_CODES[0], ROUTE_BCAST, TABLE_DISCARD, 0, 1);
+  table_add(2, CODE_VENDOR_0, ROUTE_BCAST, TABLE_UR, 0, 1);
+  table_add(5, CODE_VENDOR_1, ROUTE_BCAST, TABLE_OTHER, 0, 2);
+
+  // Broadcast copies from port 0
+  table_add(0, CODE_UNLOCK, ROUTE_BCAST, TABLE_COPY);
+  table_add(0, CODE_VENDOR_0, ROUTE_BCAST, TABLE_COPY);
+  table_add(0, CODE_VENDOR_1, ROUTE_BCAST, TABLE_COPY);
+  table_add(0, CODE_PME_TURN_OFF, ROUTE_BCAST, TABLE_COPY);
+  table_add(0, CODE_UNLOCK, ROUTE_LOCAL, TABLE_UR);
+  table_add(0, CODE_PME_TURN_OFF, ROUTE_LOCAL, TABLE_UR);
+  table_add(0, UNKNOWN_CODES[1], ROUTE_BCAST, TABLE_UR);
+  table_add(2, CODE_UNLOCK, ROUTE_BCAST, TABLE_UR);
+  table_add(2, CODE_VENDOR_0, ROUTE_BCAST, TABLE_UR);
+  table_add(2, CODE_VENDOR_1, ROUTE_BCAST, TABLE_OTHER);
+  table_add(5, CODE_PME_TURN_OFF, ROUTE_BCAST, TABLE_UR);
+  table_add(5, UNKNOWN_CODES[0], ROUTE_BCAST, TABLE_UR);
+
+  // ERR messages
+  table_add(2, CODE_ERR_COR, ROUTE_TO_RC, TABLE_ERR);
+  table_add(2, CODE_ERR_FATAL, ROUTE_TO_RC, TABLE_ERR);
+  table_add(5, CODE_ERR_NONFATAL, ROUTE_TO_RC, TABLE_ERR);
+  table_add(0, CODE_ERR_COR, ROUTE_TO_RC, TABLE_UR);
+  table_add(0, CODE_ERR_FATAL, ROUTE_LOCAL, TABLE_UR);
+  table_add(0, CODE_ERR_NONFATAL, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
+  table_add(2, CODE_ERR_COR, ROUTE_GATHER, TABLE_UR);
+  table_add(5, CODE_ERR_NONFATAL, ROUTE_LOCAL, TABLE_UR);
+  table_add(5, CODE_ERR_COR, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, window_address(2, 'h1000), 2);
+
+  // INTx messages
+  table_add(2, CODE_ASSERT_INTA + 8'd1, ROUTE_LOCAL, TABLE_INTX);
+  table_add(2, CODE_DEASSERT_INTA + 8'd1, ROUTE_LOCAL, TABLE_INTX);
+  table_add(5, CODE_ASSERT_INTA + 8'd3, ROUTE_LOCAL, TABLE_INTX);
+  table_add(5, CODE_DEASSERT_INTA + 8'd3, ROUTE_LOCAL, TABLE_INTX);
+  table_add(0, CODE_ASSERT_INTA, ROUTE_LOCAL, TABLE_UR);
+  table_add(0, CODE_DEASSERT_INTA + 8'd1, ROUTE_LOCAL, TABLE_UR);
+  table_add(2, CODE_ASSERT_INTA + 8'd2, ROUTE_GATHER, TABLE_UR);
+  table_add(5, CODE_ASSERT_INTA, ROUTE_TO_RC, TABLE_FORWARD, 0, 0, 64'h0, 0);
+
+  // PME_TO_Ack and PM_PME
+  table_add(2, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_OTHER);
+  table_add(5, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_OTHER);
+  table_add(0, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_UR);
+  table_add(2, CODE_PME_TO_ACK, ROUTE_LOCAL, TABLE_UR);
+  table_add(5, CODE_PME_TO_ACK, ROUTE_TO_RC, TABLE_FORWARD, 0, 0, 64'h0, 0);
+  table_add(0, CODE_PM_PME, ROUTE_TO_RC, TABLE_UR);
+  table_add(2, CODE_PM_PME, ROUTE_TO_RC, TABLE_FORWARD, 0, 0, 64'h0, 0);
+
+  // Set_Slot_Power_Limit
+  table_add(0, CODE_SLOT_POWER, ROUTE_LOCAL, TABLE_OTHER, 0, 1);
+  table_add(2, CODE_SLOT_POWER, ROUTE_LOCAL, TABLE_UR, 0, 1);
+  table_add(5, CODE_SLOT_POWER, ROUTE_LOCAL, TABLE_UR, 0, 1);
+  table_add(0, CODE_SLOT_POWER, ROUTE_TO_RC, TABLE_UR, 0, 1);
+
+  // Vendor-defined type 1, any routing that reaches the internal function
+  table_add(0, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER);
+  table_add(0, CODE_VENDOR_1, ROUTE_TO_RC, TABLE_OTHER);
+  table_add(0, CODE_VENDOR_1, ROUTE_GATHER, TABLE_OTHER);
+  table_add(0, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_OTHER, 0, 0, INTERNAL_BUS);
+  table_add(2, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER, 0, 1);
+  table_add(5, CODE_VENDOR_1, ROUTE_GATHER, TABLE_OTHER);
+  table_add(2, CODE_VENDOR_1, ROUTE_TO_RC, TABLE_FORWARD, 0, 0, 64'h0, 0);
+  table_add(0, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, window_address(5, 'h2000), 5);
+  table_add(2, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(5), 5);
+
+  // Any other message, from port 0
+  foreach (UNKNOWN_CODES[index]) table_add(0, UNKNOWN_CODES[index], ROUTE_LOCAL, TABLE_UR);
+  table_add(0, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR);
+  table_add(0, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR, 0, 1);
+  table_add(0, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
+  table_add(0, CODE_PM_NAK, ROUTE_LOCAL, TABLE_UR);
+  table_add(0, UNKNOWN_CODES[0], ROUTE_GATHER, TABLE_UR);
+  table_add(0, UNKNOWN_CODES[0], ROUTE_TO_RC, TABLE_UR);
+  table_add(0, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
+  table_add(0, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_UR, 0, 0, UNCLAIMED_MEMORY);
+  table_add(0, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, window_address(2, 'h1000), 2);
+  table_add(0, UNKNOWN_CODES[0], ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(5), 5);
+
+  // Any other message, from port 2
+  table_add(2, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR);
+  table_add(2, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR, 0, 2);
+  table_add(2, UNKNOWN_CODES[0], ROUTE_GATHER, TABLE_UR);
+  table_add(2, UNKNOWN_CODES[1], ROUTE_LOCAL, TABLE_UR);
+  table_add(2, UNKNOWN_CODES[2], ROUTE_GATHER, TABLE_UR);
+  table_add(2, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0, window_address(2, 'h3000));
+  table_add(2, UNKNOWN_CODES[0], ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, window_address(5, 'h1000), 5);
+  table_add(2, UNKNOWN_CODES[0], ROUTE_TO_RC, TABLE_FORWARD, 0, 0, 64'h0, 0);
+
+  // Any other message, from port 5
+  foreach (UNKNOWN_CODES[index]) table_add(5, UNKNOWN_CODES[index], ROUTE_LOCAL, TABLE_UR);
+  table_add(5, CODE_VENDOR_0, ROUTE_GATHER, TABLE_UR);
+  table_add(5, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0, UPSTREAM_ONLY_MEMORY);
+  table_add(5, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, HOST_MEMORY, 0);
+  table_add(5, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_FORWARD, 0, 0, FOREIGN_BUS, 0);
+  table_add(5, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(2), 2);
+endfunction
+
+// ============================================================================
+// One message
+// ============================================================================
+function automatic int delivered_since(input int port, input int first, input bit [7:0] code);
+  int count;
+  count = 0;
+  for (int index = first; index < model_env.egress_log[port].size(); index++) begin
+    if (model_env.egress_log[port][index].is_msg() &&
+        model_env.egress_log[port][index].msg_code() == code) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+task automatic table_start();
+  for (int index = 0; index < INT_COUNTERS; index++) begin
+    axi_read(AXI_INT_COUNTERS + 16'(4 * index), table_counts[index]);
+  end
+  for (int bridge = 0; bridge < NUM_PORTS; bridge++) begin
+    table_report[bridge] = NO_REPORT;
+    table_masked[bridge] = 1'b0;
+  end
+endtask
+
+// Each counter moves by the events of this message alone
+task automatic table_check_counters(input table_case_t entry, input int answers,
+                                    input string name);
+  int          expected[INT_COUNTERS];
+  logic [31:0] value;
+  foreach (expected[index]) expected[index] = 0;
+  case (entry.action)
+    TABLE_COPY:              expected[COUNT_MSG_BCAST]++;
+    TABLE_DISCARD, TABLE_UR: expected[COUNT_MSG_DROP]++;
+    TABLE_INTX:              expected[COUNT_MSG_INTX]++;
+    TABLE_OTHER:             expected[COUNT_MSG_OTHER]++;
+    TABLE_ERR: begin
+      expected[COUNT_MSG_ERR]++;
+      expected[COUNT_FWD_DROP]++;
+    end
+    default: begin
+    end
+  endcase
+  expected[COUNT_MSG_OTHER] += answers;
+  for (int index = 0; index < INT_COUNTERS; index++) begin
+    axi_read(AXI_INT_COUNTERS + 16'(4 * index), value);
+    if (value - table_counts[index] != 32'(expected[index])) begin
+      tb_error($sformatf("%s: %s rose by %0d, expected %0d", name, int_counter_name(index),
+                         value - table_counts[index], expected[index]));
+    end
+    table_counts[index] = value;
+  end
+endtask
+
+// A copy reaches every downstream port, a routed message its destination, and
+// nothing else leaves with the message's code
+task automatic table_check_delivery(input table_case_t entry, input int marks[NUM_PORTS],
+                                    input string name);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    int expected;
+    int seen;
+    if (port == 0 && (entry.action == TABLE_ERR || entry.action == TABLE_INTX ||
+                      entry.code inside {CODE_ERR_COR, CODE_ERR_NONFATAL, CODE_ERR_FATAL})) begin
+      continue;
+    end
+    expected = int'((entry.action == TABLE_COPY && port != 0) ||
+                    (entry.action == TABLE_FORWARD && port == entry.dest));
+    seen = delivered_since(port, marks[port], entry.code);
+    if (seen != expected) begin
+      tb_error($sformatf("%s: %0d messages with its code left port %0d, expected %0d", name, seen,
+                         port, expected));
+    end
+  end
+endtask
+
+// Error messages of the arrival bridge: the one that an Unsupported Request
+// requests under the bridge's settings, and no other
+task automatic table_check_reports(input table_case_t entry, input int mark, input string name);
+  bit [7:0] codes[3];
+  codes = '{CODE_ERR_COR, CODE_ERR_NONFATAL, CODE_ERR_FATAL};
+  foreach (codes[index]) begin
+    int expected;
+    int seen;
+    expected = int'(entry.action == TABLE_UR && !table_masked[entry.port] &&
+                    table_report[entry.port] == int'(codes[index]));
+    seen     = err_messages_since(mark, entry.port, codes[index]);
+    if (seen != expected) begin
+      tb_error($sformatf("%s: bridge %0d sent %0d messages %02h, expected %0d", name, entry.port,
+                         seen, codes[index], expected));
+    end
+  end
+endtask
+
+// First Error Pointer and the four DWs of the Header Log
+task automatic table_read_log(input int bridge, output logic [31:0] log[5]);
+  axi_read(cfg_window(bridge, CFG_AER_POINTER), log[0]);
+  for (int index = 0; index < 4; index++) begin
+    axi_read(cfg_window(bridge, CFG_AER_HEADER + 4 * index), log[1 + index]);
+  end
+endtask
+
+// Status, First Error Pointer and Header Log of a bridge, against the table
+// and against the model
+task automatic table_check_aer(input int bridge, input logic [31:0] status,
+                               input logic [31:0] log[5], input string name, output bit dirty);
+  int          offsets[7];
+  logic [31:0] expected[7];
+  logic [31:0] seen[7];
+  logic [31:0] value;
+  logic [31:0] known;
+  bit          wrong;
+  bit          model_wrong;
+  offsets  = '{CFG_AER_UNC_STS, CFG_AER_COR_STS, CFG_AER_POINTER, CFG_AER_HEADER,
+               CFG_AER_HEADER + 4, CFG_AER_HEADER + 8, CFG_AER_HEADER + 12};
+  expected = '{status, 32'h0, log[0], log[1], log[2], log[3], log[4]};
+  wrong       = 1'b0;
+  model_wrong = 1'b0;
+  foreach (offsets[index]) begin
+    axi_read(cfg_window(bridge, offsets[index]), seen[index]);
+    model_env.model.bridges[bridge].read(offsets[index] / 4, value, known);
+    if (seen[index] != expected[index]) wrong = 1'b1;
+    if (((seen[index] ^ value) & known) != 0) model_wrong = 1'b1;
+  end
+  if (wrong) begin
+    tb_error($sformatf("%s: bridge %0d uncorrectable %08h correctable %08h pointer %0d header %08h %08h %08h %08h, expected %08h %08h %0d %08h %08h %08h %08h",
+                       name, bridge, seen[0], seen[1], seen[2], seen[3], seen[4], seen[5],
+                       seen[6], expected[0], expected[1], expected[2], expected[3], expected[4],
+                       expected[5], expected[6]));
+  end
+  if (model_wrong) begin
+    tb_error($sformatf("%s: the model of bridge %0d disagrees with the AER registers read", name,
+                       bridge));
+  end
+  dirty = seen[0] != 0 || seen[1] != 0;
+endtask
+
+task automatic table_settle();
+  /*verilator no_inline_task*/
+  int unsigned waited;
+  wait_cycles(60);
+  waited = 0;
+  while (!partners_quiet() && waited < TABLE_ACKED) begin
+    @(posedge clk);
+    waited++;
+  end
+  waited = 0;
+  while (model_env.sb.total_outstanding() != 0 && waited < TABLE_OWED) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(40);
+endtask
+
+task automatic table_run(input table_case_t entry);
+  /*verilator no_inline_task*/
+  int          marks[NUM_PORTS];
+  int          answers;
+  int          waited;
+  bit          dirty;
+  string       name;
+  gsw_tlp      tlp;
+  logic [31:0] log[5];
+
+  tlp  = table_message(entry);
+  name = table_name(entry);
+  table_read_log(entry.port, log);
+  foreach (marks[port]) marks[port] = model_env.egress_log[port].size();
+  answers = pme_responder.answers;
+  partners[entry.port].send(tlp);
+  table_settle();
+
+  // Every downstream partner answers a copied PME_Turn_Off
+  if (entry.action == TABLE_COPY && entry.code == CODE_PME_TURN_OFF) begin
+    waited = 0;
+    while (pme_responder.answers < answers + NUM_DS_PORTS && waited < TABLE_ACKED) begin
+      @(posedge clk);
+      waited++;
+    end
+    table_settle();
+  end
+
+  table_check_counters(entry, pme_responder.answers - answers, name);
+  table_check_delivery(entry, marks, name);
+  table_check_reports(entry, marks[0], name);
+
+  // The arrival bridge logs the header of a last-row message unless the error
+  // is masked. Its status is clear before each message, so the pointer is free.
+  if (entry.action == TABLE_UR && !table_masked[entry.port]) begin
+    log[0] = {27'h0, POINTER_UR};
+    foreach (tlp.hdr[index]) log[1 + index] = tlp.hdr[index];
+  end
+  table_check_aer(entry.port, (entry.action == TABLE_UR) ? UNC_UR : 32'h0, log, name, dirty);
+  if (dirty) clear_err_status(entry.port);
+
+  // Nothing at the other bridges in use
+  foreach (TABLE_BRIDGES[index]) begin
+    logic [31:0] status;
+    if (TABLE_BRIDGES[index] == entry.port) continue;
+    axi_read(cfg_window(TABLE_BRIDGES[index], CFG_AER_UNC_STS), status);
+    if (status != 32'h0) begin
+      tb_error($sformatf("%s: uncorrectable status %08h at bridge %0d", name, status,
+                         TABLE_BRIDGES[index]));
+      clear_err_status(TABLE_BRIDGES[index]);
+    end
+  end
+endtask
+
+// ============================================================================
+// Reporting and containment
+// ============================================================================
+// Command SERR# Enable and Bridge Control SERR# Enable are set with the
+// Device Control enables, in every bridge in use
+task automatic table_set_reports(input bit [3:0] enables, input int report);
+  foreach (TABLE_BRIDGES[index]) begin
+    set_reporting(TABLE_BRIDGES[index], enables, 1'b1);
+    set_bridge_serr(TABLE_BRIDGES[index], 1'b1);
+    table_report[TABLE_BRIDGES[index]] = report;
+  end
+endtask
+
+// Severity of Unsupported Request, the others at their reset values
+task automatic table_set_severity(input bit fatal);
+  foreach (TABLE_BRIDGES[index]) begin
+    logic [31:0] severity;
+    severity = (TABLE_BRIDGES[index] == 0) ? 32'h0006_2010 : 32'h0006_2030;
+    err_cfg_write(TABLE_BRIDGES[index], CFG_AER_UNC_SEV, fatal ? severity | UNC_UR : severity,
+                  4'hF);
+  end
+endtask
+
+task automatic table_set_mask(input bit masked);
+  foreach (TABLE_BRIDGES[index]) begin
+    err_cfg_write(TABLE_BRIDGES[index], CFG_AER_UNC_MASK, masked ? UNC_UR : 32'h0, 4'hF);
+    table_masked[TABLE_BRIDGES[index]] = masked;
+  end
+endtask
+
+task automatic table_check_contained(input int port, input bit contained, input string step);
+  logic [31:0] status;
+  logic [31:0] expected;
+  axi_read(port_reg(port, 16'h0000), status);
+  if (status[9] != contained) begin
+    tb_error($sformatf("%s: PORT_STATUS of port %0d %08h, contained %0d expected", step, port,
+                       status, contained));
+  end
+  if (contained && link_disable[port] !== 1'b1) begin
+    tb_error($sformatf("%s: link of port %0d not held disabled", step, port));
+  end
+
+  // Trigger Status alone, with reason 00 and source ID 0
+  expected = {31'h0, contained};
+  axi_read(cfg_window(port, CFG_DPC_STS), status);
+  if (status != expected) begin
+    tb_error($sformatf("%s: DPC status of bridge %0d %08h, expected %08h", step, port, status,
+                       expected));
+  end
+  check_cfg_window(port, CFG_DPC_STS);
+endtask
+
+// Containment on fatal errors leaves a non-fatal Unsupported Request to its
+// ERR_NONFATAL. On non-fatal errors too, the port is contained and the
+// trigger reports by ERR_COR alone.
+task automatic table_contain(input int port);
+  /*verilator no_inline_task*/
+  table_case_t entry;
+  bit          ok;
+  entry = table_case(port, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR);
+
+  set_dpc(port, 2'b01, 1'b0, 1'b1);
+  table_run(entry);
+  table_check_contained(port, 1'b0, "fatal trigger only");
+
+  set_dpc(port, 2'b10, 1'b0, 1'b1);
+  table_report[port] = int'(CODE_ERR_COR);
+  table_run(entry);
+  table_check_contained(port, 1'b1, "non-fatal trigger");
+
+  // Release, then the port reports as before
+  set_dpc(port, 2'b00, 1'b0, 1'b0);
+  release_dpc(port);
+  wait_links_active(8'(1 << port), 20000, ok);
+  table_check_contained(port, 1'b0, "release");
+  table_report[port] = int'(CODE_ERR_NONFATAL);
+  table_run(entry);
+  table_run(table_case(port, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER));
+endtask
+
+// ============================================================================
+// Test
+// ============================================================================
+// Every row of the message table from port 0 and from ports 2 and 5, each
+// message alone, then the error messages and containment of an Unsupported
+// Request of the last row
+task automatic test_msg_table_ur();
+  pme_responder_start();
+  irq_bring_up();
+  for (int port = 1; port < NUM_PORTS; port++) pme_responder.delay[port] = 10;
+  table_start();
+  table_fill();
+  foreach (table_cases[index]) table_run(table_cases[index]);
+
+  // Every enable but Unsupported Request Reporting Enable: nothing is sent
+  table_set_reports(4'b0111, NO_REPORT);
+  table_run(table_case(2, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR));
+  table_run(table_case(0, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR));
+
+  // SERR# Enable and Unsupported Request Reporting Enable: one ERR_NONFATAL,
+  // never the ERR_COR of an advisory error
+  table_set_reports(4'b1001, int'(CODE_ERR_NONFATAL));
+  foreach (TABLE_BRIDGES[index]) err_cfg_write(TABLE_BRIDGES[index], CFG_AER_COR_MASK, 32'h0, 4'hF);
+  table_run(table_case(2, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR));
+  table_run(table_case(2, CODE_PME_TURN_OFF, ROUTE_BCAST, TABLE_UR));
+  table_run(table_case(2, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0,
+                       window_address(2, 'h3000)));
+  table_run(table_case(5, UNKNOWN_CODES[0], ROUTE_GATHER, TABLE_UR));
+  table_run(table_case(5, CODE_SLOT_POWER, ROUTE_LOCAL, TABLE_UR, 0, 1));
+  table_run(table_case(5, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0,
+                       UPSTREAM_ONLY_MEMORY));
+  table_run(table_case(0, CODE_ERR_COR, ROUTE_TO_RC, TABLE_UR));
+  table_run(table_case(0, CODE_PM_PME, ROUTE_TO_RC, TABLE_UR));
+  table_run(table_case(0, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_UR));
+  table_run(table_case(0, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS));
+  table_run(table_case(0, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_UR, 0, 0, UNCLAIMED_MEMORY));
+  table_run(table_case(2, CODE_ASSERT_INTA, ROUTE_LOCAL, TABLE_DISCARD, 1));
+  table_run(table_case(5, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_OTHER));
+  table_run(table_case(0, CODE_UNLOCK, ROUTE_BCAST, TABLE_DISCARD, 0, 1));
+  table_run(table_case(0, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER));
+
+  // Severity fatal: ERR_FATAL
+  table_set_reports(4'b1001, int'(CODE_ERR_FATAL));
+  table_set_severity(1'b1);
+  table_run(table_case(2, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR));
+  table_run(table_case(5, CODE_PME_TURN_OFF, ROUTE_BCAST, TABLE_UR));
+  table_run(table_case(0, UNKNOWN_CODES[0], ROUTE_LOCAL, TABLE_UR));
+  table_run(table_case(0, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_UR));
+  table_set_severity(1'b0);
+
+  // Masked: the status bit alone, with the pointer and Header Log of the
+  // previous error and no message
+  table_set_reports(4'b1001, int'(CODE_ERR_NONFATAL));
+  table_set_mask(1'b1);
+  table_run(table_case(2, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR));
+  table_run(table_case(5, UNKNOWN_CODES[0], ROUTE_GATHER, TABLE_UR));
+  table_run(table_case(5, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0,
+                       UPSTREAM_ONLY_MEMORY));
+  table_run(table_case(0, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR));
+  table_run(table_case(0, CODE_PM_PME, ROUTE_TO_RC, TABLE_UR));
+  table_set_mask(1'b0);
+
+  table_contain(5);
   model_close();
 endtask
 
@@ -1022,6 +1647,7 @@ task automatic gsw_run_irq_test(input string name, output bit found);
     "pme_turn_off":        `GSW_TEST(test_pme_turn_off())
     "random_mix_irq":      `GSW_TEST(test_random_mix_irq())
     "msg_table":           `GSW_TEST(test_msg_table())
+    "msg_table_ur":        `GSW_TEST(test_msg_table_ur())
     "intx_busy":           `GSW_TEST(test_intx_busy())
     "msi_busy":            `GSW_TEST(test_msi_busy())
     default:               found = 1'b0;
