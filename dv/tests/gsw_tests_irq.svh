@@ -1246,7 +1246,7 @@ endtask
 // Status, First Error Pointer and Header Log of a bridge, against the table
 // and against the model
 task automatic table_check_aer(input int bridge, input logic [31:0] status,
-                               input logic [31:0] log[5], input string name, output bit dirty);
+                               input logic [31:0] log[5], input string name);
   int          offsets[7];
   logic [31:0] expected[7];
   logic [31:0] seen[7];
@@ -1275,7 +1275,6 @@ task automatic table_check_aer(input int bridge, input logic [31:0] status,
     tb_error($sformatf("%s: the model of bridge %0d disagrees with the AER registers read", name,
                        bridge));
   end
-  dirty = seen[0] != 0 || seen[1] != 0;
 endtask
 
 task automatic table_settle();
@@ -1300,7 +1299,6 @@ task automatic table_run(input table_case_t entry);
   int          marks[NUM_PORTS];
   int          answers;
   int          waited;
-  bit          dirty;
   string       name;
   gsw_tlp      tlp;
   logic [31:0] log[5];
@@ -1334,8 +1332,8 @@ task automatic table_run(input table_case_t entry);
     foreach (tlp.hdr[index]) log[1 + index] = tlp.hdr[index];
   end
   table_check_aer(entry.port, (entry.action == TABLE_UR) ? UNC_UNSUPPORTED_ONLY : 32'h0, log,
-                  name, dirty);
-  if (dirty) clear_err_status(entry.port);
+                  name);
+  clear_err_status(entry.port);
 
   // Nothing at the other bridges in use
   foreach (TABLE_BRIDGES[index]) begin
