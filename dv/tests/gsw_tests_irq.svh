@@ -1253,27 +1253,24 @@ task automatic table_check_aer(input int bridge, input logic [31:0] status,
   logic [31:0] value;
   logic [31:0] known;
   bit          wrong;
-  bit          model_wrong;
   offsets  = '{CFG_AER_UNC_STS, CFG_AER_COR_STS, CFG_AER_POINTER, CFG_AER_HEADER,
                CFG_AER_HEADER + 4, CFG_AER_HEADER + 8, CFG_AER_HEADER + 12};
   expected = '{status, 32'h0, log[0], log[1], log[2], log[3], log[4]};
-  wrong       = 1'b0;
-  model_wrong = 1'b0;
+  wrong = 1'b0;
   foreach (offsets[index]) begin
     axi_read(cfg_window(bridge, offsets[index]), seen[index]);
     model_env.model.bridges[bridge].read(offsets[index] / 4, value, known);
     if (seen[index] != expected[index]) wrong = 1'b1;
-    if (((seen[index] ^ value) & known) != 0) model_wrong = 1'b1;
+    if (((seen[index] ^ value) & known) != 0) begin
+      tb_error($sformatf("%s: bridge %0d offset %03h reads %08h, model %08h", name, bridge,
+                         offsets[index], seen[index], value));
+    end
   end
   if (wrong) begin
     tb_error($sformatf("%s: bridge %0d uncorrectable %08h correctable %08h pointer %0d header %08h %08h %08h %08h, expected %08h %08h %0d %08h %08h %08h %08h",
                        name, bridge, seen[0], seen[1], seen[2], seen[3], seen[4], seen[5],
                        seen[6], expected[0], expected[1], expected[2], expected[3], expected[4],
                        expected[5], expected[6]));
-  end
-  if (model_wrong) begin
-    tb_error($sformatf("%s: the model of bridge %0d disagrees with the AER registers read", name,
-                       bridge));
   end
 endtask
 
