@@ -418,6 +418,12 @@ Messages are not gated by bus master enable. Where the windows of several
 downstream bridges hold the address, the lowest port number is taken, and a
 request from port p takes the own-window row when that port is p.
 
+A message routed by ID follows the completion rows, with three differences. A
+message for the internal bus goes to the internal function. A message from
+port p > 0 for a bus of bridge p goes to port 0 when ACS Upstream Forwarding of
+bridge p is set. Any other message to which these rows give no port is an
+Unsupported Request, not an Unexpected Completion.
+
 The downstream bridges do not forward ARI, so a Type 1 request for the
 secondary bus of a bridge reaches only device 0 below it. Every Unsupported
 Request of this table, the configuration requests among them, is logged at the
@@ -1362,6 +1368,15 @@ Express Base Specification, Revision 4.0, gives that code in section 2.2.8
 (Message Request Rules), except the vendor-defined rows, which take the
 routing they name (broadcast) or any routing (type 1).
 
+The rows decide the action on a message that routing delivers to the internal
+function. A message that the routing of 3.6.3 refuses is logged as an
+Unsupported Request at its ingress (3.6.1), whatever its code and TC, and is
+then discarded and counted in the counter of the first row that matches. A
+vendor-defined type 1 message broadcast from ports 1 to 7, or routed to the RC
+or gathered from port 0, is therefore logged and counted in INT_MSG_OTHER, and
+a message with a TC other than 0 that routing refuses is logged and counted in
+INT_MSG_DROP.
+
 The same section requires TC0 for every message it defines other than
 vendor-defined messages, and a receiver treats another TC as a Malformed TLP.
 The internal function discards such a message without effect. It does not log
@@ -1378,11 +1393,9 @@ in the AER registers in the cycle in which INT_MSG_DROP shows the message, and
 it is reported and can trigger containment like an error that the port flagged
 two cycles before (3.11). A message that the routing of 3.6.3 found
 unsupported has been logged at its ingress already, and so has a poisoned
-message, as Poisoned TLP Received. Neither is logged again. Routing reads the
-bus numbers of bridge 0 when a message routed by ID arrives, and the internal
-function reads them again when it takes the message, so such a message that
-arrives before a write changing them has completed can be logged twice or not
-at all.
+message, as Poisoned TLP Received. Neither is logged again. Whether routing
+found a message unsupported is decided once, on the register table of 3.6.3.1,
+and travels with the message to the internal function.
 
 An ERR message is passed on with its arrival port, its severity (from the
 code) and its requester ID (header bytes 4 and 5). The error units decide
