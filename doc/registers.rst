@@ -164,7 +164,7 @@ The counters follow section 4.2.1. The port slice and the buffer slice define ea
 event, and a counter adds one per cycle in which its event is flagged (for the byte
 counters, the number of bytes reported in that cycle). TLP_RX and BYTES_RX count the
 TLPs that the receive data link layer accepts, so duplicates, nullified TLPs and TLPs
-with a bad LCRC are not counted. The byte counters count header, payload and digest
+with a bad LCRC are not counted. The byte counters count prefix, header, payload and digest
 bytes, not the sequence number or the LCRC. REPLAY counts a replay timer expiry as a
 replay, and Replay Timer Timeout is logged, even when an Ack then purges every TLP
 before one is resent.
