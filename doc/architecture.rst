@@ -1140,7 +1140,7 @@ RAM at full size.
 ========================= ================ ================== ====== ==========
 RAM                       Organisation     Macro              Macros Area (um2)
 ========================= ================ ================== ====== ==========
-Header RAMs               8 x 256 x 255    fakeram7_256x256   16     44,030
+Header RAMs               8 x 256 x 256    fakeram7_256x256   16     44,030
 Accounting records        8 x 256 x 18     fakeram7_256x32    16     5,504
 Cell lists                32 x 256 x 52    fakeram_256x64     64     44,030
 Partition link stores     8 x 256 x 44     fakeram_256x64     16     11,008

@@ -195,7 +195,6 @@ module gsw_cfg_engine
   logic take_other;
   logic take_drop;
   logic take_unsupported;
-  logic routed_unsupported;
 
   // A message that broke an ACS rule at its ingress is a posted drop
   assign msg_req     = is_request && is_posted && is_msg && !s1_desc_q.acs_abort;
@@ -240,22 +239,6 @@ module gsw_cfg_engine
     end else begin
       take_unsupported = 1'b1;
     end
-  end
-
-  // Messages that routing already logged as unsupported at their port. Only
-  // for routing by ID does this depend on the registers, because routing
-  // passes such a message here without an error only for the internal bus.
-  // The bus numbers are read now, not at arrival, so a write to them while
-  // the message is queued can make the two decisions differ.
-  always_comb begin
-    unique case (msg_route)
-      MSG_ROUTE_RC:     routed_unsupported = from_upstream && !code_err;
-      MSG_ROUTE_ADDR:   routed_unsupported = 1'b1;
-      MSG_ROUTE_ID:     routed_unsupported = !on_internal_bus;
-      MSG_ROUTE_BCAST:  routed_unsupported = !from_upstream;
-      MSG_ROUTE_GATHER: routed_unsupported = from_upstream;
-      default:          routed_unsupported = 1'b0;
-    endcase
   end
 
   // --------------------------------------------------------------------------
@@ -528,7 +511,7 @@ module gsw_cfg_engine
   port_id_t         msg_ur_src_q;
   logic [3:0][31:0] msg_ur_hdr_q;
 
-  assign msg_ur_valid = s1_fire && msg_req && take_unsupported && !routed_unsupported
+  assign msg_ur_valid = s1_fire && msg_req && take_unsupported && !s1_desc_q.unsupported
                         && !is_poisoned;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -653,6 +636,23 @@ module gsw_cfg_engine
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+  // Routing's verdict on a message where no register decides it
+  logic verdict_fixed;
+  logic verdict_refused;
+
+  always_comb begin
+    verdict_fixed   = 1'b1;
+    verdict_refused = 1'b0;
+    unique case (msg_route)
+      MSG_ROUTE_RC:     verdict_refused = from_upstream && !code_err;
+      MSG_ROUTE_ADDR:   verdict_refused = 1'b1;
+      MSG_ROUTE_ID:     verdict_fixed   = 1'b0;
+      MSG_ROUTE_BCAST:  verdict_refused = !from_upstream;
+      MSG_ROUTE_GATHER: verdict_refused = from_upstream;
+      default:          verdict_refused = 1'b0;
+    endcase
+  end
+
   `GSW_ASSERT_KNOWN(int_rx_valid_known, int_rx_i.valid)
   `GSW_ASSERT(int_rx_hold, int_rx_i.valid && !int_rx_ready_o |=>
               int_rx_i.valid && $stable(int_rx_i.desc) && $stable(int_rx_i.src)
@@ -667,6 +667,8 @@ module gsw_cfg_engine
   `GSW_ASSERT(msg_ur_is_message, msg_ur_o.valid |-> fmt_is_4dw(msg_ur_o.hdr[0][31:29])
                                  && type_is_msg(msg_ur_o.hdr[0][28:24]))
   `GSW_ASSERT(msg_ur_counted, msg_ur_o.valid |-> $past(event_o.msg_drop))
+  `GSW_ASSERT(msg_verdict_carried, s1_valid_q && msg_req && verdict_fixed
+                                   |-> s1_desc_q.unsupported == verdict_refused)
   `GSW_ASSERT(push_has_room, (push_o & push_full_i) == '0)
   `GSW_ASSERT(copy_downstream_only, !s2_copy_q || !push_o[UPSTREAM_PORT])
   `GSW_ASSERT(cpl_onehot, !s2_valid_q || s2_copy_q || $onehot(push_mask))
@@ -688,6 +690,6 @@ module gsw_cfg_engine
   `GSW_COVER(cover_pme_ack_up, pme_req_o.valid && pme_ready_i)
   `GSW_COVER(cover_back_to_back, s1_fire && int_rx_i.valid && int_rx_ready_o)
   `GSW_COVER(cover_msg_ur, msg_ur_valid)
-  `GSW_COVER(cover_msg_ur_routed, msg_counted && take_unsupported && routed_unsupported)
+  `GSW_COVER(cover_msg_ur_routed, msg_counted && take_unsupported && s1_desc_q.unsupported)
 
 endmodule

@@ -175,6 +175,8 @@ package gsw_pkg;
     logic [15:0] order_id;
     logic        poisoned;
     logic        acs_abort;
+    // Unsupported Request that routing logged at the ingress
+    logic        unsupported;
   } tlp_desc_t;
 
   typedef struct packed {

@@ -425,6 +425,7 @@ module gsw_tl_rx
     desc.data_credits = drop_early ? '0 : tlp_credit_t'(info3_q.data_credits);
     desc.inline_data  = inline_data;
     desc.acs_abort    = !drop_early && route_rsp.acs_violation;
+    desc.unsupported  = route_rsp.unsupported;
     if (!info3_q.prefixed) begin
       desc.relaxed    = dw0.ro;
       desc.id_ordered = dw0.ido;
@@ -669,6 +670,7 @@ module gsw_tl_rx
   `GSW_ASSERT(rx_credits_fit_field, sop2 |-> info2_q.data_credits <= len_credit_t'(1024 / 4))
   `GSW_ASSERT(rx_stored_credits_fit,
               sop3 && !drop_early |-> info3_q.data_credits <= len_credit_t'(MAX_DATA_CREDITS))
+  `GSW_ASSERT(rx_desc_unsupported, desc_push |-> desc_out.unsupported == tlp_cur.unsupported)
   `GSW_ASSERT(rx_prefix_discarded,
               sop3 && info3_q.prefixed |-> malformed_hdr && !route_rsp.convert && !start_state.digest)
   `GSW_ASSERT(rx_hold_no_overflow, !(hold_q.valid && body_cell.valid && tail_cell.valid))
