@@ -119,7 +119,8 @@ package gsw_tlp_pkg;
   endfunction
 
   // Broadcast from port 0 that the internal function copies downstream:
-  // PME_Turn_Off, Unlock or vendor-defined, on TC0 and without data
+  // PME_Turn_Off, Unlock or vendor-defined, on TC0 and without data. The
+  // whole Fmt is compared because DW 0 of a discarded TLP can be a prefix.
   function automatic logic copied_broadcast(input tlp_desc_t desc);
     hdr_dw0_t   dw0;
     logic [7:0] code;
@@ -127,7 +128,7 @@ package gsw_tlp_pkg;
     code = desc.dws[1][7:0];
     return desc.cls == CLASS_P && !desc.acs_abort
            && type_is_msg(dw0.tlp_type) && dw0.tlp_type[2:0] == MSG_ROUTE_BCAST
-           && !fmt_has_data(dw0.fmt) && dw0.tc == 3'd0
+           && dw0.fmt == FMT_4DW_NODATA && dw0.tc == 3'd0
            && (code == 8'h00 || code == 8'h19 || code == 8'h7E || code == 8'h7F);
   endfunction
 
