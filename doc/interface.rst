@@ -414,7 +414,9 @@ Message local, INTx, PM             Any                                      Int
 Message by address or ID            As memory requests and completions       As memory requests and completions
 =================================== ======================================== =====================================
 
-Messages are not gated by bus master enable. Where the windows of several
+Messages are not gated by bus master enable. An ERR message routed to the RC
+goes to the internal function from any port, so routing does not refuse one from
+port 0, and the message table of 3.13.1 decides it. Where the windows of several
 downstream bridges hold the address, the lowest port number is taken, and a
 request from port p takes the own-window row when that port is p.
 
