@@ -1176,9 +1176,12 @@ package gsw_model_pkg;
       return result;
     endfunction
 
-    function route_t route_memory(int src, logic [63:0] address);
+    // Bus Master Enable gates memory requests but never messages
+    function route_t route_memory(int src, logic [63:0] address, bit message = 1'b0);
       route_t result;
       int     target;
+      bit     upstream_master;
+      upstream_master = message || bridges[UPSTREAM_PORT].bus_master();
       result = route_without_dest(src, ROUTE_UR);
       if (src == UPSTREAM_PORT) begin
         target = first_window(address, NO_PORT);
@@ -1190,13 +1193,13 @@ package gsw_model_pkg;
         end
         return result;
       end
-      if (!bridges[src].bus_master()) begin
+      if (!message && !bridges[src].bus_master()) begin
         result.reason = "bus master disabled";
         return result;
       end
       target = first_window(address, NO_PORT);
       if (target == src) begin
-        if (bridges[src].acs_enable(4) && bridges[UPSTREAM_PORT].bus_master()) begin
+        if (bridges[src].acs_enable(4) && upstream_master) begin
           result.kind   = ROUTE_FORWARD;
           result.dest   = UPSTREAM_PORT;
           result.reason = "ACS upstream forwarding";
@@ -1214,7 +1217,7 @@ package gsw_model_pkg;
         result.reason = "upstream window";
         return result;
       end
-      if (!bridges[UPSTREAM_PORT].bus_master()) begin
+      if (!upstream_master) begin
         result.reason = "upstream bus master disabled";
         return result;
       end
@@ -1241,29 +1244,26 @@ package gsw_model_pkg;
       return result;
     endfunction
 
+    // A message by ID takes the completion rows, except that the internal bus goes to
+    // the internal function, a bus of the ingress bridge goes upward under its ACS
+    // Upstream Forwarding, and any other bus without a port is an Unsupported Request
     function route_t route_id(int src, logic [7:0] bus);
       route_t result;
-      int     target;
-      result = route_without_dest(src, ROUTE_DISCARD, "no destination");
-      target = first_bus_range(bus);
-      if (target == src && src != UPSTREAM_PORT && bridges[src].acs_enable(4)) begin
+      if (bridges[UPSTREAM_PORT].claims_buses() && bus == internal_bus()) begin
+        return route_without_dest(src, ROUTE_INTERNAL);
+      end
+      result = route_completion(src, bus);
+      if (result.kind == ROUTE_FORWARD) begin
+        return result;
+      end
+      if (src != UPSTREAM_PORT && bridges[src].bus_in_range(bus) &&
+          bridges[src].acs_enable(4)) begin
         result.kind   = ROUTE_FORWARD;
         result.dest   = UPSTREAM_PORT;
         result.reason = "ACS upstream forwarding";
-      end else if (target != NO_PORT) begin
-        result.kind = ROUTE_FORWARD;
-        result.dest = target;
-      end else if (src != UPSTREAM_PORT && !bridges[UPSTREAM_PORT].bus_in_range(bus)) begin
-        result.kind = ROUTE_FORWARD;
-        result.dest = UPSTREAM_PORT;
-      end else if (src == UPSTREAM_PORT && bridges[UPSTREAM_PORT].claims_buses() &&
-                   bus == internal_bus()) begin
-        result.kind = ROUTE_INTERNAL;
-      end else if (src != UPSTREAM_PORT) begin
-        // A bus inside the switch that no downstream bridge claims is the internal
-        // bus, which takes no request from below
+      end else begin
         result.kind   = ROUTE_UR;
-        result.reason = "internal bus";
+        result.reason = "no bus by ID";
       end
       return result;
     endfunction
@@ -1395,12 +1395,12 @@ package gsw_model_pkg;
         MSG_ROUTE_BCAST: begin
           if (src == UPSTREAM_PORT) begin
             result.kind = ROUTE_BROADCAST;
-          end else if (tlp.msg_code() != MSG_VENDOR_1) begin
+          end else begin
             result.kind   = ROUTE_UR;
             result.reason = "broadcast from below";
           end
         end
-        MSG_ROUTE_ADDR: result = route_memory(src, tlp.address());
+        MSG_ROUTE_ADDR: result = route_memory(src, tlp.address(), 1'b1);
         MSG_ROUTE_ID:   result = route_id(src, tlp.target_bus());
         default:        result.kind = ROUTE_INTERNAL;
       endcase
