@@ -1376,14 +1376,14 @@ package gsw_model_pkg;
       result = route_without_dest(src, ROUTE_INTERNAL);
       unique case (tlp.msg_route())
         MSG_ROUTE_RC: begin
-          if (is_err_message(tlp)) begin
-            result.kind = ROUTE_INTERNAL;
-          end else if (src != UPSTREAM_PORT) begin
-            result.kind = ROUTE_FORWARD;
-            result.dest = UPSTREAM_PORT;
-          end else begin
+          if (src == UPSTREAM_PORT) begin
             result.kind   = ROUTE_UR;
             result.reason = "upstream-bound message from port 0";
+          end else if (is_err_message(tlp)) begin
+            result.kind = ROUTE_INTERNAL;
+          end else begin
+            result.kind = ROUTE_FORWARD;
+            result.dest = UPSTREAM_PORT;
           end
         end
         MSG_ROUTE_GATHER: begin
