@@ -883,7 +883,8 @@ endtask
 // Message table, row by row
 // ============================================================================
 // Outcome of one message: sent on by routing, or taken by the internal
-// function under one row of its table
+// function under one row of its table. A vendor-defined type 1 message that
+// routing refuses is logged and still counted under its own row.
 typedef enum int {
   TABLE_FORWARD,
   TABLE_COPY,
@@ -891,7 +892,8 @@ typedef enum int {
   TABLE_ERR,
   TABLE_INTX,
   TABLE_OTHER,
-  TABLE_UR
+  TABLE_UR,
+  TABLE_UR_OTHER
 } table_action_e;
 
 typedef struct {
@@ -1006,6 +1008,10 @@ function automatic void table_add(input int port, input bit [7:0] code, input bi
   table_cases.push_back(table_case(port, code, route, action, tc, data_dws, target, dest));
 endfunction
 
+function automatic bit table_logged(input table_case_t entry);
+  return entry.action inside {TABLE_UR, TABLE_UR_OTHER};
+endfunction
+
 function automatic gsw_tlp table_message(input table_case_t entry);
   dw_q_t data;
   for (int index = 0; index < entry.data_dws; index++) begin
@@ -1034,12 +1040,22 @@ function automatic void table_fill();
   table_add(5, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_DISCARD, 3);
   table_add(5, CODE_ERR_FATAL, ROUTE_TO_RC, TABLE_DISCARD, 1);
   table_add(5, UNKNOWN_CODES[1], ROUTE_LOCAL, TABLE_DISCARD, 7);
+  table_add(5, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_DISCARD, 3, 0, INTERNAL_BUS);
+
+  // TC other than 0 where routing refuses the message: logged as well
+  table_add(0, CODE_ERR_COR, ROUTE_TO_RC, TABLE_UR, 3);
+  table_add(0, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_UR, 1);
+  table_add(0, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_UR, 5, 0, FOREIGN_BUS);
+  table_add(2, UNKNOWN_CODES[0], ROUTE_BCAST, TABLE_UR, 1);
+  table_add(2, CODE_VENDOR_1, ROUTE_BCAST, TABLE_UR, 2);
+  table_add(5, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_UR, 4, 0, UPSTREAM_ONLY_MEMORY);
 
   // Vendor-defined and not broadcast, so TC other than 0 goes on to later rows
   table_add(0, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER, 1);
   table_add(0, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 2, 0, INTERNAL_BUS);
   table_add(2, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR, 3);
   table_add(5, CODE_VENDOR_1, ROUTE_GATHER, TABLE_OTHER, 2);
+  table_add(0, CODE_VENDOR_1, ROUTE_TO_RC, TABLE_UR_OTHER, 2);
 
   // Broadcast with data, port 0
   table_add(0, CODE_UNLOCK, ROUTE_BCAST, TABLE_DISCARD, 0, 1);
@@ -1047,7 +1063,7 @@ function automatic void table_fill();
   table_add(0, CODE_VENDOR_1, ROUTE_BCAST, TABLE_DISCARD, 0, 2);
   table_add(0, UNKNOWN_CODES[0], ROUTE_BCAST, TABLE_DISCARD, 0, 1);
   table_add(2, CODE_VENDOR_0, ROUTE_BCAST, TABLE_UR, 0, 1);
-  table_add(5, CODE_VENDOR_1, ROUTE_BCAST, TABLE_OTHER, 0, 2);
+  table_add(5, CODE_VENDOR_1, ROUTE_BCAST, TABLE_UR_OTHER, 0, 2);
 
   // Broadcast copies from port 0
   table_add(0, CODE_UNLOCK, ROUTE_BCAST, TABLE_COPY);
@@ -1059,7 +1075,7 @@ function automatic void table_fill();
   table_add(0, UNKNOWN_CODES[1], ROUTE_BCAST, TABLE_UR);
   table_add(2, CODE_UNLOCK, ROUTE_BCAST, TABLE_UR);
   table_add(2, CODE_VENDOR_0, ROUTE_BCAST, TABLE_UR);
-  table_add(2, CODE_VENDOR_1, ROUTE_BCAST, TABLE_OTHER);
+  table_add(2, CODE_VENDOR_1, ROUTE_BCAST, TABLE_UR_OTHER);
   table_add(5, CODE_PME_TURN_OFF, ROUTE_BCAST, TABLE_UR);
   table_add(5, UNKNOWN_CODES[0], ROUTE_BCAST, TABLE_UR);
 
@@ -1099,13 +1115,20 @@ function automatic void table_fill();
   table_add(5, CODE_SLOT_POWER, ROUTE_LOCAL, TABLE_UR, 0, 1);
   table_add(0, CODE_SLOT_POWER, ROUTE_TO_RC, TABLE_UR, 0, 1);
 
-  // Vendor-defined type 1, any routing that reaches the internal function
+  // Vendor-defined type 1, with every routing
   table_add(0, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER);
-  table_add(0, CODE_VENDOR_1, ROUTE_TO_RC, TABLE_OTHER);
-  table_add(0, CODE_VENDOR_1, ROUTE_GATHER, TABLE_OTHER);
   table_add(0, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_OTHER, 0, 0, INTERNAL_BUS);
   table_add(2, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER, 0, 1);
   table_add(5, CODE_VENDOR_1, ROUTE_GATHER, TABLE_OTHER);
+  table_add(5, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_OTHER, 0, 0, INTERNAL_BUS);
+  table_add(0, CODE_VENDOR_1, ROUTE_TO_RC, TABLE_UR_OTHER);
+  table_add(0, CODE_VENDOR_1, ROUTE_GATHER, TABLE_UR_OTHER);
+  table_add(0, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_UR_OTHER, 0, 0, UNCLAIMED_MEMORY);
+  table_add(0, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_UR_OTHER, 0, 0, UPSTREAM_BUS);
+  table_add(0, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_UR_OTHER, 0, 0, FOREIGN_BUS);
+  table_add(2, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_UR_OTHER, 0, 0, window_address(2, 'h3000));
+  table_add(2, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_UR_OTHER, 0, 0, port_bus(2));
+  table_add(5, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_UR_OTHER, 0, 0, UPSTREAM_ONLY_MEMORY);
   table_add(2, CODE_VENDOR_1, ROUTE_TO_RC, TABLE_FORWARD, 0, 0, 64'h0, 0);
   table_add(0, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, window_address(5, 'h2000), 5);
   table_add(2, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(5), 5);
@@ -1120,6 +1143,8 @@ function automatic void table_fill();
   table_add(0, UNKNOWN_CODES[0], ROUTE_TO_RC, TABLE_UR);
   table_add(0, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
   table_add(0, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_UR, 0, 0, UNCLAIMED_MEMORY);
+  table_add(0, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, UPSTREAM_BUS);
+  table_add(0, UNKNOWN_CODES[1], ROUTE_BY_ID, TABLE_UR, 0, 0, FOREIGN_BUS);
   table_add(0, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, window_address(2, 'h1000), 2);
   table_add(0, UNKNOWN_CODES[0], ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(5), 5);
 
@@ -1130,12 +1155,16 @@ function automatic void table_fill();
   table_add(2, UNKNOWN_CODES[1], ROUTE_LOCAL, TABLE_UR);
   table_add(2, UNKNOWN_CODES[2], ROUTE_GATHER, TABLE_UR);
   table_add(2, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0, window_address(2, 'h3000));
+  table_add(2, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, port_bus(2));
+  table_add(2, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
+  table_add(2, CODE_ERR_COR, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
   table_add(2, UNKNOWN_CODES[0], ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, window_address(5, 'h1000), 5);
   table_add(2, UNKNOWN_CODES[0], ROUTE_TO_RC, TABLE_FORWARD, 0, 0, 64'h0, 0);
 
   // Any other message, from port 5
   foreach (UNKNOWN_CODES[index]) table_add(5, UNKNOWN_CODES[index], ROUTE_LOCAL, TABLE_UR);
   table_add(5, CODE_VENDOR_0, ROUTE_GATHER, TABLE_UR);
+  table_add(5, UNKNOWN_CODES[0], ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
   table_add(5, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0, UPSTREAM_ONLY_MEMORY);
   table_add(5, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, HOST_MEMORY, 0);
   table_add(5, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_FORWARD, 0, 0, FOREIGN_BUS, 0);
@@ -1174,10 +1203,10 @@ task automatic table_check_counters(input table_case_t entry, input int answers,
   logic [31:0] value;
   foreach (expected[index]) expected[index] = 0;
   case (entry.action)
-    TABLE_COPY:              expected[COUNT_MSG_BCAST]++;
-    TABLE_DISCARD, TABLE_UR: expected[COUNT_MSG_DROP]++;
-    TABLE_INTX:              expected[COUNT_MSG_INTX]++;
-    TABLE_OTHER:             expected[COUNT_MSG_OTHER]++;
+    TABLE_COPY:                  expected[COUNT_MSG_BCAST]++;
+    TABLE_DISCARD, TABLE_UR:     expected[COUNT_MSG_DROP]++;
+    TABLE_INTX:                  expected[COUNT_MSG_INTX]++;
+    TABLE_OTHER, TABLE_UR_OTHER: expected[COUNT_MSG_OTHER]++;
     TABLE_ERR: begin
       expected[COUNT_MSG_ERR]++;
       expected[COUNT_FWD_DROP]++;
@@ -1225,7 +1254,7 @@ task automatic table_check_reports(input table_case_t entry, input int mark, inp
   foreach (codes[index]) begin
     int expected;
     int seen;
-    expected = int'(entry.action == TABLE_UR && !table_masked[entry.port] &&
+    expected = int'(table_logged(entry) && !table_masked[entry.port] &&
                     table_report[entry.port] == int'(codes[index]));
     seen     = err_messages_since(mark, entry.port, codes[index]);
     if (seen != expected) begin
@@ -1324,12 +1353,11 @@ task automatic table_run(input table_case_t entry);
 
   // The arrival bridge logs the header of a last-row message unless the error
   // is masked. Its status is clear before each message, so the pointer is free.
-  if (entry.action == TABLE_UR && !table_masked[entry.port]) begin
+  if (table_logged(entry) && !table_masked[entry.port]) begin
     log[0] = {27'h0, POINTER_UR};
     foreach (tlp.hdr[index]) log[1 + index] = tlp.hdr[index];
   end
-  table_check_aer(entry.port, (entry.action == TABLE_UR) ? UNC_UNSUPPORTED_ONLY : 32'h0, log,
-                  name);
+  table_check_aer(entry.port, table_logged(entry) ? UNC_UNSUPPORTED_ONLY : 32'h0, log, name);
   clear_err_status(entry.port);
 
   // Nothing at the other bridges in use
@@ -1439,6 +1467,29 @@ task automatic test_msg_table_ur();
   table_start();
   table_fill();
   foreach (table_cases[index]) table_run(table_cases[index]);
+
+  // ACS Upstream Forwarding of bridge 2 sends its own bus and window upward
+  set_acs(2, 5'b10000);
+  table_run(table_case(2, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(2), 0));
+  table_run(table_case(2, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(2), 0));
+  table_run(table_case(2, UNKNOWN_CODES[0], ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0,
+                       window_address(2, 'h3000), 0));
+  table_run(table_case(2, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS));
+  table_run(table_case(5, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, port_bus(5)));
+
+  // Bus Master Enable clear in bridges 5 and 0 holds back no message
+  err_cfg_write(5, CFG_COMMAND, CMD_NO_MASTER, 4'b0001);
+  err_cfg_write(0, CFG_COMMAND, CMD_NO_MASTER, 4'b0001);
+  table_run(table_case(5, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, HOST_MEMORY, 0));
+  table_run(table_case(5, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0,
+                       window_address(2, 'h1000), 2));
+  table_run(table_case(5, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_FORWARD, 0, 0, FOREIGN_BUS, 0));
+  table_run(table_case(2, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0,
+                       window_address(2, 'h2000), 0));
+  table_run(table_case(5, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0, UPSTREAM_ONLY_MEMORY));
+  err_cfg_write(5, CFG_COMMAND, CMD_DEFAULT, 4'b0001);
+  err_cfg_write(0, CFG_COMMAND, CMD_DEFAULT, 4'b0001);
+  set_acs(2, 5'b00000);
 
   // Every enable but Unsupported Request Reporting Enable: nothing is sent
   table_set_reports(4'b0111, NO_REPORT);
