@@ -1544,6 +1544,144 @@ task automatic test_msg_table_ur();
 endtask
 
 // ============================================================================
+// Messages by ID against a move of the internal bus
+// ============================================================================
+localparam bit [7:0]  MOVE_BUS         = 8'h30;
+localparam bit [31:0] MOVE_BUS_HOME    = {8'h00, MOVE_BUS, INTERNAL_BUS, UPSTREAM_BUS};
+localparam bit [31:0] MOVE_BUS_MOVED   = {8'h00, MOVE_BUS, MOVE_BUS, UPSTREAM_BUS};
+localparam int        MOVE_FIRST       = 2;
+localparam int        MOVE_LAST        = 16;
+localparam int        MOVE_TRIES       = 4;
+localparam int        MOVE_FIRST_DELAY = 1;
+
+// Cycles from a detected first beat to the handshake of a write started then
+int move_lag;
+
+// Vendor_Defined Type 0 from the host, routed by ID to one bus
+function automatic gsw_tlp move_message(input bit [7:0] bus);
+  dw_q_t header;
+  dw_q_t none;
+  header = '{32'h3200_0000, 32'h0010_007E, {bus, 24'h00_0000}, 32'h0000_0000};
+  return tlp_raw(header, none);
+endfunction
+
+// The message from port 0, and the write of the bus numbers after the given
+// number of cycles from its first beat. The cycles between the first beat and
+// the handshake, as the model counted them, are returned.
+task automatic move_race(input gsw_tlp tlp, input int delay, output longint distance);
+  /*verilator no_inline_task*/
+  int     mark;
+  longint first;
+  mark = model_env.ingress_log[0].size();
+  fork
+    partners[0].send(tlp);
+    begin
+      do @(posedge clk); while (!(phy_rx[0].valid && phy_rx[0].tlp_start));
+      repeat (delay) @(posedge clk);
+      err_cfg_write(0, CFG_BUS, MOVE_BUS_MOVED, 4'hF);
+    end
+  join
+  wait_cycles(20);
+  distance = -1000;
+  if (model_env.ingress_log[0].size() != mark + 1) begin
+    tb_error($sformatf("port 0 took %0d TLPs for one message",
+                       model_env.ingress_log[0].size() - mark));
+    return;
+  end
+  first    = model_env.ingress_log[0][mark].start_cycle;
+  distance = model_env.axi_write_taken - first;
+endtask
+
+// One Unsupported Request at bridge 0 with the message's header, one
+// ERR_NONFATAL and one count in INT_MSG_DROP, whatever the handshake's distance
+task automatic move_check(input gsw_tlp tlp, input int mark, input logic [31:0] drops,
+                          input string name);
+  logic [31:0] expected[6];
+  logic [31:0] seen;
+  int          offsets[6];
+  offsets  = '{CFG_AER_UNC_STS, CFG_AER_COR_STS, CFG_AER_POINTER, CFG_AER_HEADER,
+               CFG_AER_HEADER + 4, CFG_AER_HEADER + 8};
+  expected = '{UNC_UNSUPPORTED_ONLY, 32'h0, {27'h0, POINTER_UR}, tlp.hdr[0], tlp.hdr[1],
+               tlp.hdr[2]};
+  foreach (offsets[index]) begin
+    axi_read(cfg_window(0, offsets[index]), seen);
+    if (seen != expected[index]) begin
+      tb_error($sformatf("%s: bridge 0 offset %03h reads %08h, expected %08h", name,
+                         offsets[index], seen, expected[index]));
+    end
+  end
+  axi_read(cfg_window(0, CFG_AER_HEADER + 12), seen);
+  if (seen != tlp.hdr[3]) begin
+    tb_error($sformatf("%s: bridge 0 Header Log DW 3 %08h, expected %08h", name, seen,
+                       tlp.hdr[3]));
+  end
+  check_err_messages(mark, 0, 0, 0, 1, 0, 0, name);
+  check_counter(AXI_INT_MSG_DROP, drops, 1, $sformatf("%s: INT_MSG_DROP", name));
+endtask
+
+// Bridge 0 claims buses 2 to 0x30 with 2 as the internal bus. A management
+// write moves the internal bus to 0x30 a chosen number of cycles after the
+// first beat of a message for bus 2, then for bus 0x30. Routing decides each
+// on the old buses, so the first reaches the internal function and the second
+// is refused, and either way it is logged once.
+task automatic test_msg_id_bus_write();
+  bit [7:0]    buses[2];
+  int          hits[2][MOVE_FIRST:MOVE_LAST];
+  bit          lag_known;
+
+  irq_bring_up();
+  err_cfg_write(0, CFG_BUS, MOVE_BUS_HOME, 4'hF);
+  set_reporting(0, 4'b1010, 1'b1);
+  clear_err_status(0);
+  buses     = '{INTERNAL_BUS, MOVE_BUS};
+  lag_known = 1'b0;
+  move_lag  = 0;
+
+  foreach (buses[variant]) begin
+    for (int distance = MOVE_FIRST; distance <= MOVE_LAST; distance++) begin
+      hits[variant][distance] = 0;
+      for (int attempt = 0; attempt < MOVE_TRIES && hits[variant][distance] == 0; attempt++) begin
+        gsw_tlp      tlp;
+        int          delay;
+        int          mark;
+        logic [31:0] drops;
+        longint      seen;
+        string       name;
+        tlp   = move_message(buses[variant]);
+        delay = lag_known ? distance - move_lag : MOVE_FIRST_DELAY;
+        if (delay < 0) begin
+          tb_error($sformatf("a write cannot be handshaken %0d cycles after a first beat",
+                             distance));
+          break;
+        end
+        mark = model_env.egress_log[0].size();
+        axi_read(AXI_INT_MSG_DROP, drops);
+        move_race(tlp, delay, seen);
+        if (!lag_known && seen >= 0) begin
+          move_lag  = int'(seen) - delay;
+          lag_known = 1'b1;
+        end
+        name = $sformatf("bus %02h, write %0d cycles after the first beat", buses[variant], seen);
+        $display("NOTE  %s (aimed at %0d)", name, distance);
+        settle(4000);
+        move_check(tlp, mark, drops, name);
+        if (seen >= MOVE_FIRST && seen <= MOVE_LAST) hits[variant][int'(seen)]++;
+        err_cfg_write(0, CFG_BUS, MOVE_BUS_HOME, 4'hF);
+        clear_err_status(0);
+      end
+    end
+    for (int distance = MOVE_FIRST; distance <= MOVE_LAST; distance++) begin
+      if (hits[variant][distance] == 0) begin
+        tb_error($sformatf("bus %02h: no write was handshaken %0d cycles after the first beat",
+                           buses[variant], distance));
+      end
+    end
+  end
+  model_close();
+  check_err_regs(0);
+endtask
+
+// ============================================================================
 // Surprise removal
 // ============================================================================
 task automatic test_hp_surprise_removal();
@@ -1838,6 +1976,7 @@ task automatic gsw_run_irq_test(input string name, output bit found);
     "msg_table":           `GSW_TEST(test_msg_table())
     "msg_unsupported_log": `GSW_TEST(test_msg_unsupported_log())
     "msg_table_ur":        `GSW_TEST(test_msg_table_ur())
+    "msg_id_bus_write":    `GSW_TEST(test_msg_id_bus_write())
     "intx_busy":           `GSW_TEST(test_intx_busy())
     "msi_busy":            `GSW_TEST(test_msi_busy())
     default:               found = 1'b0;
