@@ -1376,14 +1376,15 @@ package gsw_model_pkg;
       result = route_without_dest(src, ROUTE_INTERNAL);
       unique case (tlp.msg_route())
         MSG_ROUTE_RC: begin
-          if (src == UPSTREAM_PORT) begin
-            result.kind   = ROUTE_UR;
-            result.reason = "upstream-bound message from port 0";
-          end else if (is_err_message(tlp)) begin
+          // ERR messages from port 0 are left to the message table
+          if (is_err_message(tlp)) begin
             result.kind = ROUTE_INTERNAL;
-          end else begin
+          end else if (src != UPSTREAM_PORT) begin
             result.kind = ROUTE_FORWARD;
             result.dest = UPSTREAM_PORT;
+          end else begin
+            result.kind   = ROUTE_UR;
+            result.reason = "upstream-bound message from port 0";
           end
         end
         MSG_ROUTE_GATHER: begin
