@@ -1041,9 +1041,10 @@ function automatic void table_fill();
   table_add(5, CODE_ERR_FATAL, ROUTE_TO_RC, TABLE_DISCARD, 1);
   table_add(5, UNKNOWN_CODES[1], ROUTE_LOCAL, TABLE_DISCARD, 7);
   table_add(5, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_DISCARD, 3, 0, INTERNAL_BUS);
+  table_add(0, CODE_ERR_COR, ROUTE_TO_RC, TABLE_DISCARD, 3);
+  table_add(0, CODE_ERR_FATAL, ROUTE_TO_RC, TABLE_DISCARD, 6);
 
   // TC other than 0 where routing refuses the message: logged as well
-  table_add(0, CODE_ERR_COR, ROUTE_TO_RC, TABLE_UR, 3);
   table_add(0, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_UR, 1);
   table_add(0, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_UR, 5, 0, FOREIGN_BUS);
   table_add(2, UNKNOWN_CODES[0], ROUTE_BCAST, TABLE_UR, 1);
@@ -1084,6 +1085,7 @@ function automatic void table_fill();
   table_add(2, CODE_ERR_FATAL, ROUTE_TO_RC, TABLE_ERR);
   table_add(5, CODE_ERR_NONFATAL, ROUTE_TO_RC, TABLE_ERR);
   table_add(0, CODE_ERR_COR, ROUTE_TO_RC, TABLE_UR);
+  table_add(0, CODE_ERR_NONFATAL, ROUTE_TO_RC, TABLE_UR);
   table_add(0, CODE_ERR_FATAL, ROUTE_LOCAL, TABLE_UR);
   table_add(0, CODE_ERR_NONFATAL, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
   table_add(2, CODE_ERR_COR, ROUTE_GATHER, TABLE_UR);
