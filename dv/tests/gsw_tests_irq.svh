@@ -883,7 +883,8 @@ endtask
 // Message table, row by row
 // ============================================================================
 // Outcome of one message: sent on by routing, or taken by the internal
-// function under one row of its table
+// function under one row of its table. A vendor-defined type 1 message that
+// routing refuses is logged and still counted under its own row.
 typedef enum int {
   TABLE_FORWARD,
   TABLE_COPY,
@@ -891,7 +892,8 @@ typedef enum int {
   TABLE_ERR,
   TABLE_INTX,
   TABLE_OTHER,
-  TABLE_UR
+  TABLE_UR,
+  TABLE_UR_OTHER
 } table_action_e;
 
 typedef struct {
@@ -1006,6 +1008,10 @@ function automatic void table_add(input int port, input bit [7:0] code, input bi
   table_cases.push_back(table_case(port, code, route, action, tc, data_dws, target, dest));
 endfunction
 
+function automatic bit table_logged(input table_case_t entry);
+  return entry.action inside {TABLE_UR, TABLE_UR_OTHER};
+endfunction
+
 function automatic gsw_tlp table_message(input table_case_t entry);
   dw_q_t data;
   for (int index = 0; index < entry.data_dws; index++) begin
@@ -1034,12 +1040,23 @@ function automatic void table_fill();
   table_add(5, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_DISCARD, 3);
   table_add(5, CODE_ERR_FATAL, ROUTE_TO_RC, TABLE_DISCARD, 1);
   table_add(5, UNKNOWN_CODES[1], ROUTE_LOCAL, TABLE_DISCARD, 7);
+  table_add(5, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_DISCARD, 3, 0, INTERNAL_BUS);
+  table_add(0, CODE_ERR_COR, ROUTE_TO_RC, TABLE_DISCARD, 3);
+  table_add(0, CODE_ERR_FATAL, ROUTE_TO_RC, TABLE_DISCARD, 6);
+
+  // TC other than 0 where routing refuses the message: logged as well
+  table_add(0, CODE_PME_TO_ACK, ROUTE_GATHER, TABLE_UR, 1);
+  table_add(0, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_UR, 5, 0, FOREIGN_BUS);
+  table_add(2, UNKNOWN_CODES[0], ROUTE_BCAST, TABLE_UR, 1);
+  table_add(2, CODE_VENDOR_1, ROUTE_BCAST, TABLE_UR, 2);
+  table_add(5, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_UR, 4, 0, UPSTREAM_ONLY_MEMORY);
 
   // Vendor-defined and not broadcast, so TC other than 0 goes on to later rows
   table_add(0, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER, 1);
   table_add(0, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 2, 0, INTERNAL_BUS);
   table_add(2, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR, 3);
   table_add(5, CODE_VENDOR_1, ROUTE_GATHER, TABLE_OTHER, 2);
+  table_add(0, CODE_VENDOR_1, ROUTE_TO_RC, TABLE_UR_OTHER, 2);
 
   // Broadcast with data, port 0
   table_add(0, CODE_UNLOCK, ROUTE_BCAST, TABLE_DISCARD, 0, 1);
@@ -1047,7 +1064,7 @@ function automatic void table_fill();
   table_add(0, CODE_VENDOR_1, ROUTE_BCAST, TABLE_DISCARD, 0, 2);
   table_add(0, UNKNOWN_CODES[0], ROUTE_BCAST, TABLE_DISCARD, 0, 1);
   table_add(2, CODE_VENDOR_0, ROUTE_BCAST, TABLE_UR, 0, 1);
-  table_add(5, CODE_VENDOR_1, ROUTE_BCAST, TABLE_OTHER, 0, 2);
+  table_add(5, CODE_VENDOR_1, ROUTE_BCAST, TABLE_UR_OTHER, 0, 2);
 
   // Broadcast copies from port 0
   table_add(0, CODE_UNLOCK, ROUTE_BCAST, TABLE_COPY);
@@ -1059,7 +1076,7 @@ function automatic void table_fill();
   table_add(0, UNKNOWN_CODES[1], ROUTE_BCAST, TABLE_UR);
   table_add(2, CODE_UNLOCK, ROUTE_BCAST, TABLE_UR);
   table_add(2, CODE_VENDOR_0, ROUTE_BCAST, TABLE_UR);
-  table_add(2, CODE_VENDOR_1, ROUTE_BCAST, TABLE_OTHER);
+  table_add(2, CODE_VENDOR_1, ROUTE_BCAST, TABLE_UR_OTHER);
   table_add(5, CODE_PME_TURN_OFF, ROUTE_BCAST, TABLE_UR);
   table_add(5, UNKNOWN_CODES[0], ROUTE_BCAST, TABLE_UR);
 
@@ -1068,6 +1085,7 @@ function automatic void table_fill();
   table_add(2, CODE_ERR_FATAL, ROUTE_TO_RC, TABLE_ERR);
   table_add(5, CODE_ERR_NONFATAL, ROUTE_TO_RC, TABLE_ERR);
   table_add(0, CODE_ERR_COR, ROUTE_TO_RC, TABLE_UR);
+  table_add(0, CODE_ERR_NONFATAL, ROUTE_TO_RC, TABLE_UR);
   table_add(0, CODE_ERR_FATAL, ROUTE_LOCAL, TABLE_UR);
   table_add(0, CODE_ERR_NONFATAL, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
   table_add(2, CODE_ERR_COR, ROUTE_GATHER, TABLE_UR);
@@ -1099,13 +1117,20 @@ function automatic void table_fill();
   table_add(5, CODE_SLOT_POWER, ROUTE_LOCAL, TABLE_UR, 0, 1);
   table_add(0, CODE_SLOT_POWER, ROUTE_TO_RC, TABLE_UR, 0, 1);
 
-  // Vendor-defined type 1, any routing that reaches the internal function
+  // Vendor-defined type 1, with every routing
   table_add(0, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER);
-  table_add(0, CODE_VENDOR_1, ROUTE_TO_RC, TABLE_OTHER);
-  table_add(0, CODE_VENDOR_1, ROUTE_GATHER, TABLE_OTHER);
   table_add(0, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_OTHER, 0, 0, INTERNAL_BUS);
   table_add(2, CODE_VENDOR_1, ROUTE_LOCAL, TABLE_OTHER, 0, 1);
   table_add(5, CODE_VENDOR_1, ROUTE_GATHER, TABLE_OTHER);
+  table_add(5, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_OTHER, 0, 0, INTERNAL_BUS);
+  table_add(0, CODE_VENDOR_1, ROUTE_TO_RC, TABLE_UR_OTHER);
+  table_add(0, CODE_VENDOR_1, ROUTE_GATHER, TABLE_UR_OTHER);
+  table_add(0, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_UR_OTHER, 0, 0, UNCLAIMED_MEMORY);
+  table_add(0, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_UR_OTHER, 0, 0, UPSTREAM_BUS);
+  table_add(0, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_UR_OTHER, 0, 0, FOREIGN_BUS);
+  table_add(2, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_UR_OTHER, 0, 0, window_address(2, 'h3000));
+  table_add(2, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_UR_OTHER, 0, 0, port_bus(2));
+  table_add(5, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_UR_OTHER, 0, 0, UPSTREAM_ONLY_MEMORY);
   table_add(2, CODE_VENDOR_1, ROUTE_TO_RC, TABLE_FORWARD, 0, 0, 64'h0, 0);
   table_add(0, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, window_address(5, 'h2000), 5);
   table_add(2, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(5), 5);
@@ -1120,6 +1145,8 @@ function automatic void table_fill();
   table_add(0, UNKNOWN_CODES[0], ROUTE_TO_RC, TABLE_UR);
   table_add(0, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
   table_add(0, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_UR, 0, 0, UNCLAIMED_MEMORY);
+  table_add(0, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, UPSTREAM_BUS);
+  table_add(0, UNKNOWN_CODES[1], ROUTE_BY_ID, TABLE_UR, 0, 0, FOREIGN_BUS);
   table_add(0, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, window_address(2, 'h1000), 2);
   table_add(0, UNKNOWN_CODES[0], ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(5), 5);
 
@@ -1130,12 +1157,16 @@ function automatic void table_fill();
   table_add(2, UNKNOWN_CODES[1], ROUTE_LOCAL, TABLE_UR);
   table_add(2, UNKNOWN_CODES[2], ROUTE_GATHER, TABLE_UR);
   table_add(2, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0, window_address(2, 'h3000));
+  table_add(2, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, port_bus(2));
+  table_add(2, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
+  table_add(2, CODE_ERR_COR, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
   table_add(2, UNKNOWN_CODES[0], ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, window_address(5, 'h1000), 5);
   table_add(2, UNKNOWN_CODES[0], ROUTE_TO_RC, TABLE_FORWARD, 0, 0, 64'h0, 0);
 
   // Any other message, from port 5
   foreach (UNKNOWN_CODES[index]) table_add(5, UNKNOWN_CODES[index], ROUTE_LOCAL, TABLE_UR);
   table_add(5, CODE_VENDOR_0, ROUTE_GATHER, TABLE_UR);
+  table_add(5, UNKNOWN_CODES[0], ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS);
   table_add(5, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0, UPSTREAM_ONLY_MEMORY);
   table_add(5, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, HOST_MEMORY, 0);
   table_add(5, UNKNOWN_CODES[2], ROUTE_BY_ID, TABLE_FORWARD, 0, 0, FOREIGN_BUS, 0);
@@ -1174,10 +1205,10 @@ task automatic table_check_counters(input table_case_t entry, input int answers,
   logic [31:0] value;
   foreach (expected[index]) expected[index] = 0;
   case (entry.action)
-    TABLE_COPY:              expected[COUNT_MSG_BCAST]++;
-    TABLE_DISCARD, TABLE_UR: expected[COUNT_MSG_DROP]++;
-    TABLE_INTX:              expected[COUNT_MSG_INTX]++;
-    TABLE_OTHER:             expected[COUNT_MSG_OTHER]++;
+    TABLE_COPY:                  expected[COUNT_MSG_BCAST]++;
+    TABLE_DISCARD, TABLE_UR:     expected[COUNT_MSG_DROP]++;
+    TABLE_INTX:                  expected[COUNT_MSG_INTX]++;
+    TABLE_OTHER, TABLE_UR_OTHER: expected[COUNT_MSG_OTHER]++;
     TABLE_ERR: begin
       expected[COUNT_MSG_ERR]++;
       expected[COUNT_FWD_DROP]++;
@@ -1225,7 +1256,7 @@ task automatic table_check_reports(input table_case_t entry, input int mark, inp
   foreach (codes[index]) begin
     int expected;
     int seen;
-    expected = int'(entry.action == TABLE_UR && !table_masked[entry.port] &&
+    expected = int'(table_logged(entry) && !table_masked[entry.port] &&
                     table_report[entry.port] == int'(codes[index]));
     seen     = err_messages_since(mark, entry.port, codes[index]);
     if (seen != expected) begin
@@ -1324,12 +1355,11 @@ task automatic table_run(input table_case_t entry);
 
   // The arrival bridge logs the header of a last-row message unless the error
   // is masked. Its status is clear before each message, so the pointer is free.
-  if (entry.action == TABLE_UR && !table_masked[entry.port]) begin
+  if (table_logged(entry) && !table_masked[entry.port]) begin
     log[0] = {27'h0, POINTER_UR};
     foreach (tlp.hdr[index]) log[1 + index] = tlp.hdr[index];
   end
-  table_check_aer(entry.port, (entry.action == TABLE_UR) ? UNC_UNSUPPORTED_ONLY : 32'h0, log,
-                  name);
+  table_check_aer(entry.port, table_logged(entry) ? UNC_UNSUPPORTED_ONLY : 32'h0, log, name);
   clear_err_status(entry.port);
 
   // Nothing at the other bridges in use
@@ -1440,6 +1470,29 @@ task automatic test_msg_table_ur();
   table_fill();
   foreach (table_cases[index]) table_run(table_cases[index]);
 
+  // ACS Upstream Forwarding of bridge 2 sends its own bus and window upward
+  set_acs(2, 5'b10000);
+  table_run(table_case(2, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(2), 0));
+  table_run(table_case(2, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_FORWARD, 0, 0, port_bus(2), 0));
+  table_run(table_case(2, UNKNOWN_CODES[0], ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0,
+                       window_address(2, 'h3000), 0));
+  table_run(table_case(2, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, INTERNAL_BUS));
+  table_run(table_case(5, CODE_VENDOR_0, ROUTE_BY_ID, TABLE_UR, 0, 0, port_bus(5)));
+
+  // Bus Master Enable clear in bridges 5 and 0 holds back no message
+  err_cfg_write(5, CFG_COMMAND, CMD_NO_MASTER, 4'b0001);
+  err_cfg_write(0, CFG_COMMAND, CMD_NO_MASTER, 4'b0001);
+  table_run(table_case(5, UNKNOWN_CODES[1], ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0, HOST_MEMORY, 0));
+  table_run(table_case(5, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0,
+                       window_address(2, 'h1000), 2));
+  table_run(table_case(5, CODE_VENDOR_1, ROUTE_BY_ID, TABLE_FORWARD, 0, 0, FOREIGN_BUS, 0));
+  table_run(table_case(2, CODE_VENDOR_1, ROUTE_BY_ADDR, TABLE_FORWARD, 0, 0,
+                       window_address(2, 'h2000), 0));
+  table_run(table_case(5, CODE_VENDOR_0, ROUTE_BY_ADDR, TABLE_UR, 0, 0, UPSTREAM_ONLY_MEMORY));
+  err_cfg_write(5, CFG_COMMAND, CMD_DEFAULT, 4'b0001);
+  err_cfg_write(0, CFG_COMMAND, CMD_DEFAULT, 4'b0001);
+  set_acs(2, 5'b00000);
+
   // Every enable but Unsupported Request Reporting Enable: nothing is sent
   table_set_reports(4'b0111, NO_REPORT);
   table_run(table_case(2, CODE_VENDOR_0, ROUTE_LOCAL, TABLE_UR));
@@ -1490,6 +1543,144 @@ task automatic test_msg_table_ur();
 
   table_contain(5);
   model_close();
+endtask
+
+// ============================================================================
+// Messages by ID against a move of the internal bus
+// ============================================================================
+localparam bit [7:0]  MOVE_BUS         = 8'h30;
+localparam bit [31:0] MOVE_BUS_HOME    = {8'h00, MOVE_BUS, INTERNAL_BUS, UPSTREAM_BUS};
+localparam bit [31:0] MOVE_BUS_MOVED   = {8'h00, MOVE_BUS, MOVE_BUS, UPSTREAM_BUS};
+localparam int        MOVE_FIRST       = 2;
+localparam int        MOVE_LAST        = 16;
+localparam int        MOVE_TRIES       = 4;
+localparam int        MOVE_FIRST_DELAY = 1;
+
+// Cycles from a detected first beat to the handshake of a write started then
+int move_lag;
+
+// Vendor_Defined Type 0 from the host, routed by ID to one bus
+function automatic gsw_tlp move_message(input bit [7:0] bus);
+  dw_q_t header;
+  dw_q_t none;
+  header = '{32'h3200_0000, 32'h0010_007E, {bus, 24'h00_0000}, 32'h0000_0000};
+  return tlp_raw(header, none);
+endfunction
+
+// The message from port 0, and the write of the bus numbers after the given
+// number of cycles from its first beat. The cycles between the first beat and
+// the handshake, as the model counted them, are returned.
+task automatic move_race(input gsw_tlp tlp, input int delay, output longint distance);
+  /*verilator no_inline_task*/
+  int     mark;
+  longint first;
+  mark = model_env.ingress_log[0].size();
+  fork
+    partners[0].send(tlp);
+    begin
+      do @(posedge clk); while (!(phy_rx[0].valid && phy_rx[0].tlp_start));
+      repeat (delay) @(posedge clk);
+      err_cfg_write(0, CFG_BUS, MOVE_BUS_MOVED, 4'hF);
+    end
+  join
+  wait_cycles(20);
+  distance = -1000;
+  if (model_env.ingress_log[0].size() != mark + 1) begin
+    tb_error($sformatf("port 0 took %0d TLPs for one message",
+                       model_env.ingress_log[0].size() - mark));
+    return;
+  end
+  first    = model_env.ingress_log[0][mark].start_cycle;
+  distance = model_env.axi_write_taken - first;
+endtask
+
+// One Unsupported Request at bridge 0 with the message's header, one
+// ERR_NONFATAL and one count in INT_MSG_DROP, whatever the handshake's distance
+task automatic move_check(input gsw_tlp tlp, input int mark, input logic [31:0] drops,
+                          input string name);
+  logic [31:0] expected[6];
+  logic [31:0] seen;
+  int          offsets[6];
+  offsets  = '{CFG_AER_UNC_STS, CFG_AER_COR_STS, CFG_AER_POINTER, CFG_AER_HEADER,
+               CFG_AER_HEADER + 4, CFG_AER_HEADER + 8};
+  expected = '{UNC_UNSUPPORTED_ONLY, 32'h0, {27'h0, POINTER_UR}, tlp.hdr[0], tlp.hdr[1],
+               tlp.hdr[2]};
+  foreach (offsets[index]) begin
+    axi_read(cfg_window(0, offsets[index]), seen);
+    if (seen != expected[index]) begin
+      tb_error($sformatf("%s: bridge 0 offset %03h reads %08h, expected %08h", name,
+                         offsets[index], seen, expected[index]));
+    end
+  end
+  axi_read(cfg_window(0, CFG_AER_HEADER + 12), seen);
+  if (seen != tlp.hdr[3]) begin
+    tb_error($sformatf("%s: bridge 0 Header Log DW 3 %08h, expected %08h", name, seen,
+                       tlp.hdr[3]));
+  end
+  check_err_messages(mark, 0, 0, 0, 1, 0, 0, name);
+  check_counter(AXI_INT_MSG_DROP, drops, 1, $sformatf("%s: INT_MSG_DROP", name));
+endtask
+
+// Bridge 0 claims buses 2 to 0x30 with 2 as the internal bus. A management
+// write moves the internal bus to 0x30 a chosen number of cycles after the
+// first beat of a message for bus 2, then for bus 0x30. Routing decides each
+// on the old buses, so the first reaches the internal function and the second
+// is refused, and either way it is logged once.
+task automatic test_msg_id_bus_write();
+  bit [7:0]    buses[2];
+  int          hits[2][MOVE_FIRST:MOVE_LAST];
+  bit          lag_known;
+
+  irq_bring_up();
+  err_cfg_write(0, CFG_BUS, MOVE_BUS_HOME, 4'hF);
+  set_reporting(0, 4'b1010, 1'b1);
+  clear_err_status(0);
+  buses     = '{INTERNAL_BUS, MOVE_BUS};
+  lag_known = 1'b0;
+  move_lag  = 0;
+
+  foreach (buses[variant]) begin
+    for (int distance = MOVE_FIRST; distance <= MOVE_LAST; distance++) begin
+      hits[variant][distance] = 0;
+      for (int attempt = 0; attempt < MOVE_TRIES && hits[variant][distance] == 0; attempt++) begin
+        gsw_tlp      tlp;
+        int          delay;
+        int          mark;
+        logic [31:0] drops;
+        longint      seen;
+        string       name;
+        tlp   = move_message(buses[variant]);
+        delay = lag_known ? distance - move_lag : MOVE_FIRST_DELAY;
+        if (delay < 0) begin
+          tb_error($sformatf("a write cannot be handshaken %0d cycles after a first beat",
+                             distance));
+          break;
+        end
+        mark = model_env.egress_log[0].size();
+        axi_read(AXI_INT_MSG_DROP, drops);
+        move_race(tlp, delay, seen);
+        if (!lag_known && seen >= 0) begin
+          move_lag  = int'(seen) - delay;
+          lag_known = 1'b1;
+        end
+        name = $sformatf("bus %02h, write %0d cycles after the first beat", buses[variant], seen);
+        $display("NOTE  %s (aimed at %0d)", name, distance);
+        settle(4000);
+        move_check(tlp, mark, drops, name);
+        if (seen >= MOVE_FIRST && seen <= MOVE_LAST) hits[variant][int'(seen)]++;
+        err_cfg_write(0, CFG_BUS, MOVE_BUS_HOME, 4'hF);
+        clear_err_status(0);
+      end
+    end
+    for (int distance = MOVE_FIRST; distance <= MOVE_LAST; distance++) begin
+      if (hits[variant][distance] == 0) begin
+        tb_error($sformatf("bus %02h: no write was handshaken %0d cycles after the first beat",
+                           buses[variant], distance));
+      end
+    end
+  end
+  model_close();
+  check_err_regs(0);
 endtask
 
 // ============================================================================
@@ -1787,6 +1978,7 @@ task automatic gsw_run_irq_test(input string name, output bit found);
     "msg_table":           `GSW_TEST(test_msg_table())
     "msg_unsupported_log": `GSW_TEST(test_msg_unsupported_log())
     "msg_table_ur":        `GSW_TEST(test_msg_table_ur())
+    "msg_id_bus_write":    `GSW_TEST(test_msg_id_bus_write())
     "intx_busy":           `GSW_TEST(test_intx_busy())
     "msi_busy":            `GSW_TEST(test_msi_busy())
     default:               found = 1'b0;
