@@ -533,6 +533,11 @@ err_cor_upstream_down      60 ERR_COR from port 4, each with its own requester I
                            messages forwarded and counted in INT_UP_DROP and INT_ERR_FWD_DROP
                            must make up the 60, less at most 16 lost in the transmit path of
                            port 0 (:doc:`interface` 3.6.5)
+hdr_log_prefix             Prefixed TLPs at ports 0 and 4: a write with a 3-DW and a 4-DW header, a
+                           read, a message, a completion, two prefixes, a digest behind the prefix,
+                           a wrong Length and a TC on VC1. Each logs one Malformed TLP with the
+                           first four DWs received in the Header Log, counts in TLP_RX and
+                           BYTES_RX, and returns the credits of the TLP behind the prefix
 ========================== ===========================================================================
 
 5.2.8 Interrupts, Hot-Plug and Messages
@@ -557,6 +562,19 @@ pme_turn_off               PME_Turn_Off with all links up, one down, and one goi
 random_mix_irq             Random traffic with slot events, INTx and status clears
 random_mix_irq_s*          ``random_mix_irq`` on further seeds, each of which once found a fault
 msg_table                  Every row of the internal function's message table, with its counter
+msg_unsupported_log        Messages of the last row of the message table from ports 0 and 7, and
+                           messages that routing refuses, each logged once as an Unsupported
+                           Request with its header and never advisory, then reported by severity
+                           and containing port 7. The first two rows log nothing
+msg_table_ur               About 125 messages from ports 0, 2 and 5 over every row and routing of
+                           the message table, codes of no row and TCs other than 0, with every
+                           internal counter and the AER registers of the arrival bridge, then
+                           under the reporting enables, a fatal severity, a mask and each DPC
+                           Trigger Enable
+msg_id_bus_write           A message routed by ID from port 0 to the internal bus 2, and one to bus
+                           0x30, against a management write that moves the internal bus to 0x30
+                           2 to 16 cycles after the message's first beat. Each is logged exactly
+                           once, with one ERR_NONFATAL
 intx_busy                  Four upstream INTx wires rise and fall while port 0 has no posted
                            credits. Changes meet held messages, and every change leaves in order
 msi_busy                   MSIs of four bridges fill the message queue, and a fifth bridge's level
