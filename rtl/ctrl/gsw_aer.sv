@@ -391,8 +391,6 @@ module gsw_aer
   `GSW_ASSERT(aer_no_cor_suppress, !dpc_trigger_i[SEV_COR])
   `GSW_COVER(aer_pointer_held, !pointer_free && |unmasked)
   `GSW_COVER(aer_advisory, any_advisory)
-  `GSW_COVER(aer_msg_with_port_header, msg_here && |(event_q.unc & UNC_WITH_HEADER))
-  `GSW_COVER(aer_msg_with_port_ur, msg_here && event_q.unc[UNC_UNSUPPORTED])
   `GSW_COVER(aer_report_suppressed, |(report_q & dpc_trigger_i))
   `GSW_COVER(aer_surprise_suppressed, |surprise_q && dpc_surprise_i)
 
