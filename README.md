@@ -150,17 +150,17 @@ the tree at that corner alone. `syn/pnr/corner_modes.tcl` sets the modes up
 before clock tree synthesis, global routing, detailed routing and the final
 report. The timing report shows the latency as the clock network delay of
 `clk_io`, with the mode of the path. In `gsw_hdr_store`
-(`make pnr-gsw_hdr_store`, `pnr_port_paths.rpt`) it is 326.0 ps early and
-371.5 ps late at WC, and 201.6 ps and 225.7 ps at BC.
+(`make pnr`, `pnr_port_paths.rpt`) it is 314.1 ps early and 392.0 ps late at
+WC, and 181.7 ps and 257.9 ps at BC.
 
 With one mode over both corners, output hold at BC was judged against the WC
 tree, and the hold repair of `gsw_hdr_store` added about eight times the
 buffers it adds with a mode for each corner. Hold buffers are the cells that
 the hold repair adds (`hold_buffers` of the summary), and the results below
-give them for every unit. `make pnr` laid out the 22 units four at a time,
-with two cores each, and then ran `make gate`, in 13 minutes in all. The
-layouts took 1,801 s added over the units, 254 s the longest
-(`gsw_buf_banks`).
+give them for every unit. `make pnr` laid out the 22 units three at a time,
+with two cores each, and then ran `make gate`, in 47 minutes in all, on a
+machine shared with other runs. The layouts took 5,533 s added over the units,
+884 s the longest (`gsw_buf_banks`).
 
 The logic of the slices outside the units is not laid out. `make pnr-glue`
 synthesizes each module that holds units with those units left as empty
@@ -206,84 +206,89 @@ random-start runs in the simulator, was not run on this tree.
 | Egress beats carrying TLP bytes with Acks 1 us late | 99.38% (worst of both runs) | at least 97%, the throughput target, for a replay buffer sized for a 1 us Ack round trip at full rate | `make test` (replay_window) |
 | Worked example, 0x66 non-posted header credits | 102nd request sent, 103rd waits for UpdateFC, also with reads from all seven drives | the same | `make test` (credit_example, credit_example_sources) |
 | Root complex enumerating the switch and two endpoints, memory traffic checked | passes | passes | `make test` (root_complex) |
-| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +246.7 ps (83,253 cells) | at least 0 | the synthesis step of `make gate` (gsw_ctrl) |
-| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +174.9 ps with PORT_ID 0 (72,843 cells); +163.9 ps or more with each of the other seven (PORT_ID 4 worst) | at least 0 | the synthesis step of `make gate` (gsw_port), for every port number |
-| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | +32.7 ps, and +28 ps in the layout estimate (1,085,756 cells) | at least 0 | the synthesis step of `make gate` (gsw_core) |
-| Layout of the port and buffer-and-queue slices, unit by unit, at both corners, one timing mode for each corner | all 22 units in one call: every net routed, no router violation, setup and hold met at WC and BC (worst setup +171.2 ps in `gsw_buf_sched`, worst hold +11.2 ps in `gsw_buf_link` at WC), each routed netlist proved equal to its RTL; most cells after synthesis 38,372 (`gsw_hdr_store`), after layout 59,168 (`gsw_hdr_store`, 5,392 hold buffers) | every unit in one call, none past 40,000 cells after synthesis | `make pnr` |
-| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 588,620 cells), the core slice (1,085,756 cells) and the control slice (83,253 cells) | passes | `make gate` |
+| Worst setup slack at 450 MHz, slow corner, before layout: control slice | +413.8 ps, and +19 ps in the layout estimate (84,675 cells) | at least 0 | `make synth` and the synthesis step of `make gate` (gsw_ctrl) |
+| Worst setup slack at 450 MHz, slow corner, before layout: port slice | +227.1 ps with PORT_ID 0 (73,356 cells); +181.8 ps or more with each of the other seven (PORT_ID 1 worst); layout estimate +1 ps or more (PORT_ID 4 worst) | at least 0 | `make synth` (PORT_ID 0) and the synthesis step of `make gate` (gsw_port), for every port number |
+| Worst setup slack at 450 MHz, slow corner, before layout: buffer and queue slice | +120.6 ps, and +35 ps in the layout estimate (1,087,526 cells) | at least 0 | `make synth` and the synthesis step of `make gate` (gsw_core) |
+| Layout of the port and buffer-and-queue slices, unit by unit, at both corners, one timing mode for each corner | 21 of 22 units pass in one call: every net routed, no router violation, setup and hold met at WC and BC (worst setup +171.2 ps in `gsw_buf_sched`, worst hold +11.2 ps in `gsw_buf_link` at WC), each routed netlist proved equal to its RTL. **`gsw_hdr_store` misses hold at BC**: -7.6 ps in that call, -3.2 ps laid out again with the hold margin of `syn/pnr/config.mk` (known issue `hdr-store-hold`), with routing, setup, WC hold and equivalence met. Most cells after synthesis 38,068 (`gsw_hdr_store`), after layout 63,561 (`gsw_hdr_store` with the margin, 10,802 hold buffers) | every unit in one call, none past 40,000 cells after synthesis | `make pnr`, `make pnr-gsw_hdr_store` |
+| Top-level test mem_write from X with one slice as its netlist, control outputs known after reset | passes for the port slice (eight netlists, 590,518 cells), the core slice (1,087,526 cells) and the control slice (84,675 cells) | passes | `make gate` |
 | Replay protocol model | 97,279 states, no error | no error | `make model` |
 | Issue pipeline model, 12-bit counts that wrap, rewinds walked over several cycles | 153,136 states, no error | no error | `make model` |
 | Planted faults | 38 rows: 34 killed, 2 proved equivalent (faults 5 and 10), faults 1 and 31 waived | every one killed, proved or waived (two waivers at most) | `make mutants` |
 | Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 12 of 12 proved, all full (none bounded) | every proof complete | `make formal` |
-| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.8% of 5,205 lines, 95.0% of 1,775 branches, 77 of 77 cover points (187 of 188 runs, `latency_digest` failing as listed) | 90%, 90%, every cover point | `make coverage` |
-| `.ci/run` on a clean clone with an empty HOME | 421 passed, 0 failed in 19.4 minutes on eight cores (checks 19 minutes); two cores not measured on this tree (92 minutes on an earlier tree, with 12 runs failed by a full disk) | under 30 minutes on eight cores, under 110 on two | `.ci/run` |
+| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.8% of 5,244 lines, 95.0% of 1,795 branches, 79 of 79 cover points (191 of 192 runs, `latency_digest` failing as listed) | 90%, 90%, every cover point | `make coverage` |
+| `.ci/run` on a clean clone with an empty HOME | 428 passed, 1 failed in 53 minutes on eight cores, beside a layout and a full synthesis for its first 25 minutes; the failure was two cover points of same-cycle AER events, since removed (`aer-same-cycle`), and the tree as it stands was not run again; two cores not measured on this tree (92 minutes on an earlier tree, with 12 runs failed by a full disk) | under 30 minutes on eight cores, under 110 on two | `.ci/run` |
 
-`make pnr` was run once on this RTL. It laid out all 22 units in one call and
-then ran `make gate`, which passed for all three slices. The synthesis figures
-of the three slices come from that synthesis step of `make gate`, which builds
-each slice as `make synth` does, and the port slice with every `PORT_ID`.
-`make synth` itself was not run on this tree. `make pnr-glue` was run on this
-tree. The protocol models are unchanged, and `make model` was not run again.
-`make regress` was not run on this tree. The logic of the slices outside the
-units is not laid out.
+`make pnr` was run once on this RTL. It laid out all 22 units in one call, of
+which 21 passed and `gsw_hdr_store` missed hold at BC, and then ran `make gate`,
+which passed for all three slices. `gsw_hdr_store` was then laid out again
+alone with a hold repair margin (`syn/pnr/config.mk`), which the other units do
+not take, and missed hold at BC by less. `make synth` was run on this RTL and
+gave the same slice figures as the synthesis step of `make gate`, which builds
+the port slice with every `PORT_ID`. `make pnr-glue` was run on this tree. The
+protocol models are unchanged, and `make model` was not run again. `make
+regress` was not run on this tree. The logic of the slices outside the units
+is not laid out.
 
-The cells of every unit after synthesis are listed below, from the synthesis
-step of `make gate`, the port slice with PORT_ID 0.
+The cells of every unit after synthesis are listed below, from `make synth`,
+the port slice with PORT_ID 0.
 
 | Slice | Unit | Instances | Cells each |
 |---|---|---|---|
-| gsw_port (PORT_ID 0) | `gsw_dl_tx` | 1 | 29,256 |
-| gsw_port (PORT_ID 0) | `gsw_tl_rx` | 1 | 19,132 |
-| gsw_port (PORT_ID 0) | `gsw_tl_tx` | 1 | 10,217 |
-| gsw_port (PORT_ID 0) | `gsw_dl_rx` | 1 | 6,067 |
-| gsw_port (PORT_ID 0) | `gsw_link_ctrl` | 1 | 5,425 |
-| gsw_core | `gsw_buf_acct` | 1 | 101,962 |
-| gsw_core | `gsw_buf_free` | 1 | 79,750 |
-| gsw_core | `gsw_qm_fin` | 1 | 52,251 |
-| gsw_core | `gsw_hdr_store` | 1 | 36,591 |
-| gsw_core | `gsw_egr_end` | 1 | 35,205 |
-| gsw_core | `gsw_qm_queues` | 9 | 20,983 to 31,603 |
-| gsw_core | `gsw_buf_banks` | 1 | 29,072 |
-| gsw_core | `gsw_egr_epoch` | 1 | 26,074 |
-| gsw_core | `gsw_buf_sched` | 1 | 21,442 |
-| gsw_core | `gsw_qm_order` | 1 | 19,468 |
-| gsw_core | `gsw_egr_read` | 8 | 15,527 to 16,567 |
-| gsw_core | `gsw_buf_link` | 1 | 15,722 |
-| gsw_core | `gsw_qm_link` | 1 | 15,269 |
-| gsw_core | `gsw_buf_ing` | 8 | 14,182 to 14,702 |
-| gsw_core | `gsw_int_drain` | 1 | 7,263 |
-| gsw_core | `gsw_egr_sched` | 8 | 5,488 to 5,626 |
-| gsw_core | `gsw_buf_discard` | 1 | 580 |
-| gsw_ctrl | `gsw_mgmt_axi` | 1 | 28,814 |
-| gsw_ctrl | `gsw_tlp_gen` | 1 | 19,587 |
-| gsw_ctrl | `gsw_cfg_engine` | 1 | 4,137 |
-| gsw_ctrl | `gsw_err_msg` | 1 | 864 |
-| gsw_ctrl | `gsw_cfg_space` | 8 | 615 to 752 |
-| gsw_ctrl | `gsw_msi` | 8 | 367 to 744 |
-| gsw_ctrl | `gsw_aer` | 8 | 691 to 723 |
-| gsw_ctrl | `gsw_intx` | 1 | 278 |
-| gsw_ctrl | `gsw_hotplug` | 7 | 180 to 191 |
-| gsw_ctrl | `gsw_dpc` | 7 | 103 to 108 |
+| gsw_port (PORT_ID 0) | `gsw_dl_tx` | 1 | 29,227 |
+| gsw_port (PORT_ID 0) | `gsw_tl_rx` | 1 | 19,745 |
+| gsw_port (PORT_ID 0) | `gsw_tl_tx` | 1 | 10,216 |
+| gsw_port (PORT_ID 0) | `gsw_dl_rx` | 1 | 5,983 |
+| gsw_port (PORT_ID 0) | `gsw_link_ctrl` | 1 | 5,429 |
+| gsw_core | `gsw_buf_acct` | 1 | 102,265 |
+| gsw_core | `gsw_buf_free` | 1 | 79,005 |
+| gsw_core | `gsw_qm_fin` | 1 | 51,796 |
+| gsw_core | `gsw_hdr_store` | 1 | 35,756 |
+| gsw_core | `gsw_egr_end` | 1 | 35,261 |
+| gsw_core | `gsw_qm_queues` | 9 | 21,275 to 31,766 |
+| gsw_core | `gsw_buf_banks` | 1 | 29,238 |
+| gsw_core | `gsw_egr_epoch` | 1 | 26,009 |
+| gsw_core | `gsw_buf_sched` | 1 | 21,260 |
+| gsw_core | `gsw_qm_order` | 1 | 19,438 |
+| gsw_core | `gsw_egr_read` | 8 | 15,894 to 16,755 |
+| gsw_core | `gsw_buf_link` | 1 | 15,797 |
+| gsw_core | `gsw_qm_link` | 1 | 15,444 |
+| gsw_core | `gsw_buf_ing` | 8 | 14,107 to 14,663 |
+| gsw_core | `gsw_int_drain` | 1 | 7,260 |
+| gsw_core | `gsw_egr_sched` | 8 | 5,468 to 5,594 |
+| gsw_core | `gsw_buf_discard` | 1 | 611 |
+| gsw_ctrl | `gsw_mgmt_axi` | 1 | 29,136 |
+| gsw_ctrl | `gsw_tlp_gen` | 1 | 20,549 |
+| gsw_ctrl | `gsw_cfg_engine` | 1 | 4,485 |
+| gsw_ctrl | `gsw_err_msg` | 1 | 863 |
+| gsw_ctrl | `gsw_aer` | 8 | 840 to 869 |
+| gsw_ctrl | `gsw_msi` | 8 | 362 to 753 |
+| gsw_ctrl | `gsw_cfg_space` | 8 | 590 to 707 |
+| gsw_ctrl | `gsw_intx` | 1 | 262 |
+| gsw_ctrl | `gsw_hotplug` | 7 | 180 to 194 |
+| gsw_ctrl | `gsw_dpc` | 7 | 100 to 108 |
 | gsw_ctrl | `gsw_sync` | 1 | 84 |
-| gsw_ctrl | `gsw_acs` | 7 | 19 to 20 |
+| gsw_ctrl | `gsw_acs` | 7 | 14 to 20 |
 
 This tree is not release 1.0. These conditions of the release hold on it:
 the throughput, error and credit targets, 450 MHz in synthesis on all three
-slices with every `PORT_ID`, every unit of both slices laid out in one `make
-pnr` call on this RTL (every net routed, no router violation, setup and hold
-met at WC and BC, recovery and removal timed, each routed netlist proved equal
-to its RTL, no unit past 40,000 cells after synthesis), `make gate` for all
-three slices, every proof complete, every cover point hit, no surviving
-planted fault beyond the two waivers, line and branch coverage above 90%, and
-`.ci/run` under 30 minutes on eight cores. These do not. The latency target is
-missed for writes of 256 and 512 bytes with a digest, which are stored and
-forwarded (`latency_digest`). `make regress` was not run on this tree, and the
-two-core bound of `.ci/run` is not shown on it (`ci-time`). The known issues
-still list a possible overflow of the buffer's write FIFOs when the free rows
-lie in fewer banks than writing ports (`write-fifo-rate`), which is not a
-limit that the specification states, a configuration request that meets a
-change of bridge 0's bus numbers (`cfg-bus-hazard`), the one completion queue
-of both VCs (`cpl-queue-vc`) and gaps of the checks.
+slices with every `PORT_ID`, 21 of the 22 units laid out in one `make pnr` call
+on this RTL (every net routed, no router violation, setup and hold met at WC
+and BC, recovery and removal timed, each routed netlist proved equal to its
+RTL, no unit past 40,000 cells after synthesis), `make gate` for all three
+slices, every proof complete, every cover point hit, no surviving planted fault
+beyond the two waivers, and line and branch coverage above 90%. These do not.
+The layout of `gsw_hdr_store` misses hold at BC by 3.2 ps at best
+(`hdr-store-hold`). The latency target is missed for writes of 256 and 512
+bytes with a digest, which are stored and forwarded (`latency_digest`). `make
+regress` was not run on this tree, and the two-core bound of `.ci/run` is not
+shown on it (`ci-time`). The one `.ci/run` of this tree ran beside other work and took 53 minutes, so the eight-core bound is not shown on it either. The known issues still list a possible overflow
+of the buffer's write FIFOs when the free rows lie in fewer banks than writing
+ports (`write-fifo-rate`), which is not a limit that the specification states,
+a configuration request that meets a change of bridge 0's bus numbers
+(`cfg-bus-hazard`), the one completion queue of both VCs (`cpl-queue-vc`), the
+Poisoned TLP Received logged in place of the Unsupported Request of a poisoned
+last-row message (`poisoned-message`), the byte count of TLPs that fail their
+LCRC (`bytes-rx-bad`) and gaps of the checks.
 
 ## Known issues
 
