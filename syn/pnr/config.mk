@@ -58,15 +58,10 @@ export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 # ----------------------------------------------------------------------------
 export TNS_END_PERCENT       = 100
 
-# The data banks (7.7 ps at WC) and the header store (7.6 ps at BC) ended
-# detailed routing short of hold after the repair against the global route had
-# met it, so they are repaired with a margin.
-PNR_HOLD_UNITS               = gsw_buf_banks gsw_hdr_store
-export HOLD_SLACK_MARGIN     = $(if $(filter $(PNR_UNIT),$(PNR_HOLD_UNITS)),20,0)
-
 export PRE_CTS_TCL           = $(PNR_DIR)/reset_timing.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(PNR_DIR)/corner_modes.tcl
 export PRE_DETAIL_ROUTE_TCL  = $(PNR_DIR)/corner_modes.tcl
+export POST_DETAIL_ROUTE_TCL = $(PNR_DIR)/route_hold.tcl
 export PRE_FINAL_REPORT_TCL  = $(PNR_DIR)/corner_modes.tcl
 
 # ----------------------------------------------------------------------------
