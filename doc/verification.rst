@@ -293,6 +293,13 @@ hold_nullify_lcrc          Link Disable and then containment of bridge 5, 0 to 6
                            hold must close the TLP with ``nullify`` set and the LCRC register over
                            the DWs the PHY took (:doc:`interface` 3.3), which the partner
                            discards silently
+bytes_rx_accepted          Writes from port 3 to port 0, one round at a time: one with a bad LCRC
+                           replayed after the Nak (68 and 36 bytes), one nullified and sent again
+                           (20 and 136 bytes), and three replayed on the partner's timer as
+                           duplicates (one with a 4-DW header, one with a digest). TLP_RX and
+                           BYTES_RX of port 3 count only the accepted copy (:doc:`registers` 4.3),
+                           NAK_TX rises by one per bad LCRC, the other counters of the port stay
+                           unchanged, and each write leaves port 0 once
 ========================== ===========================================================================
 
 5.2.4 Shared Buffer and Banks

@@ -512,6 +512,216 @@ task automatic test_hold_nullify_lcrc();
 endtask
 
 // ============================================================================
+// Receive counters of accepted TLPs
+// ============================================================================
+// Writes from the partner of port 3 to port 0, one round at a time with
+// nothing else in flight. Every counter of port 3 is read before and after a
+// round. Only the copy that the receive data link layer accepts may count, in
+// TLP_RX and in BYTES_RX, with its header, payload and digest bytes.
+localparam int          ACCEPT_PORT        = 3;
+localparam int unsigned ACCEPT_REPLAY_WAIT = 20000;
+
+// Port counters by index from offset 0x40, with 0x5C unmapped
+localparam int          ACCEPT_COUNTERS    = 17;
+localparam int          INDEX_TLP_RX       = 0;
+localparam int          INDEX_BYTES_RX     = 2;
+localparam int          INDEX_NAK_TX       = 5;
+
+typedef enum int {
+  ACCEPT_BAD_LCRC,
+  ACCEPT_NULLIFIED,
+  ACCEPT_DUPLICATE
+} accept_case_e;
+
+function automatic string port_counter_name(input int index);
+  case (index)
+    0:       return "TLP_RX";
+    1:       return "TLP_TX";
+    2:       return "BYTES_RX";
+    3:       return "BYTES_TX";
+    4:       return "NAK_RX";
+    5:       return "NAK_TX";
+    6:       return "REPLAY";
+    8:       return "STALL_PH";
+    9:       return "STALL_PD";
+    10:      return "STALL_NPH";
+    11:      return "STALL_NPD";
+    12:      return "STALL_CPLH";
+    13:      return "STALL_CPLD";
+    14:      return "POSTED_DROP";
+    15:      return "CPL_DROP";
+    16:      return "WRITE_WAIT";
+    default: return "";
+  endcase
+endfunction
+
+task automatic read_port_counters(input int port, output logic [31:0] values[ACCEPT_COUNTERS]);
+  /*verilator no_inline_task*/
+  for (int index = 0; index < ACCEPT_COUNTERS; index++) begin
+    values[index] = '0;
+    if (port_counter_name(index) != "") begin
+      axi_read(port_reg(port, PORT_COUNTER_FIRST + 16'(4 * index)), values[index]);
+    end
+  end
+endtask
+
+// TLP bytes as the byte counters count them
+function automatic int counted_bytes(input gsw_tlp tlp);
+  return 4 * (tlp.hdr.size() + tlp.payload.size() + (tlp.td() ? 1 : 0));
+endfunction
+
+// A memory write of a given size from the partner of port 3 to port 0
+function automatic gsw_tlp accept_write(input int bytes, input bit wide = 1'b0,
+                                        input bit digest = 1'b0);
+  gsw_tlp tlp;
+  tlp = make_write(ACCEPT_PORT, 0, bytes / 4 - (wide ? 4 : 3) - (digest ? 1 : 0), 0, wide);
+  if (digest) begin
+    tlp.hdr[0][15] = 1'b1;
+    tlp.digest     = 32'hEC30_0000 + 32'(bytes);
+  end
+  return tlp;
+endfunction
+
+task automatic accept_round(input accept_case_e kind, input gsw_tlp writes[$]);
+  /*verilator no_inline_task*/
+  logic [31:0]     start_values[ACCEPT_COUNTERS];
+  logic [31:0]     end_values[ACCEPT_COUNTERS];
+  int              rise[ACCEPT_COUNTERS];
+  int              expected[ACCEPT_COUNTERS];
+  longint unsigned naks_start;
+  longint unsigned replayed_start;
+  longint unsigned nullified_start;
+  longint unsigned replays_start;
+  int              delivered_start;
+  int              naks;
+  int              replayed;
+  int              nullified;
+  int              delivered;
+  int              bytes;
+  int              waited;
+  string           label;
+  string           diff;
+  gsw_tlp          received;
+
+  bytes = 0;
+  foreach (writes[index]) bytes += counted_bytes(writes[index]);
+  case (kind)
+    ACCEPT_BAD_LCRC:  label = $sformatf("bad LCRC, %0d-byte write", bytes);
+    ACCEPT_NULLIFIED: label = $sformatf("nullified, %0d-byte write", bytes);
+    default:          label = $sformatf("duplicates, %0d writes, %0d bytes", writes.size(), bytes);
+  endcase
+
+  // Counters and partner figures at rest
+  settle(20000);
+  wait_cycles(20);
+  partners[0].rx_q.delete();
+  read_port_counters(ACCEPT_PORT, start_values);
+  naks_start      = partners[ACCEPT_PORT].naks_rcvd;
+  replayed_start  = partners[ACCEPT_PORT].tx_replayed;
+  nullified_start = partners[ACCEPT_PORT].tx_nullified;
+  replays_start   = partners[ACCEPT_PORT].replays;
+  delivered_start = model_env.sb.delivered[0];
+
+  // Stimulus
+  case (kind)
+    ACCEPT_BAD_LCRC:  writes[0].tx_bad_lcrc = 1'b1;
+    ACCEPT_NULLIFIED: writes[0].tx_nullify = 1'b1;
+    default:          partners[ACCEPT_PORT].drop_acks = 1'b1;
+  endcase
+  foreach (writes[index]) partners[ACCEPT_PORT].send(writes[index]);
+
+  // The partner ignores the Acks of the first copies, so its replay timer
+  // sends them all again. The Acks of the duplicates are taken.
+  if (kind == ACCEPT_DUPLICATE) begin
+    waited = 0;
+    while (partners[ACCEPT_PORT].replays == replays_start && waited < ACCEPT_REPLAY_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    partners[ACCEPT_PORT].drop_acks = 1'b0;
+    if (partners[ACCEPT_PORT].replays == replays_start) begin
+      tb_error($sformatf("%s: partner started no replay", label));
+    end
+  end
+  settle_errors();
+  read_port_counters(ACCEPT_PORT, end_values);
+
+  // Rises against registers 4.3
+  foreach (expected[index]) begin
+    expected[index] = 0;
+    rise[index]     = int'(end_values[index] - start_values[index]);
+  end
+  expected[INDEX_TLP_RX]   = writes.size();
+  expected[INDEX_BYTES_RX] = bytes;
+  expected[INDEX_NAK_TX]   = (kind == ACCEPT_BAD_LCRC) ? writes.size() : 0;
+  $display("NOTE  %s: TLP_RX +%0d BYTES_RX +%0d NAK_TX +%0d, expected +%0d, +%0d and +%0d",
+           label, rise[INDEX_TLP_RX], rise[INDEX_BYTES_RX], rise[INDEX_NAK_TX],
+           expected[INDEX_TLP_RX], expected[INDEX_BYTES_RX], expected[INDEX_NAK_TX]);
+  for (int index = 0; index < ACCEPT_COUNTERS; index++) begin
+    if (port_counter_name(index) != "" && rise[index] != expected[index]) begin
+      tb_error($sformatf("%s: %s of port %0d rose by %0d, expected %0d", label,
+                         port_counter_name(index), ACCEPT_PORT, rise[index], expected[index]));
+    end
+  end
+
+  // The link carried the copies that the case asks for
+  naks      = int'(partners[ACCEPT_PORT].naks_rcvd - naks_start);
+  replayed  = int'(partners[ACCEPT_PORT].tx_replayed - replayed_start);
+  nullified = int'(partners[ACCEPT_PORT].tx_nullified - nullified_start);
+  if (naks != expected[INDEX_NAK_TX] ||
+      nullified != ((kind == ACCEPT_NULLIFIED) ? writes.size() : 0) ||
+      replayed != ((kind == ACCEPT_NULLIFIED) ? 0 : writes.size())) begin
+    tb_error($sformatf("%s: partner received %0d Naks, replayed %0d and nullified %0d copies",
+                       label, naks, replayed, nullified));
+  end
+
+  // Each write leaves port 0 once, as sent
+  delivered = model_env.sb.delivered[0] - delivered_start;
+  if (delivered != writes.size() || partners[0].rx_q.size() != writes.size()) begin
+    tb_error($sformatf("%s: %0d TLPs predicted and %0d received at port 0, expected %0d", label,
+                       delivered, partners[0].rx_q.size(), writes.size()));
+  end
+  foreach (writes[index]) begin
+    if (!partners[0].pop_rx(received)) break;
+    if (!writes[index].compare(received, diff)) begin
+      tb_error($sformatf("%s: write %0d at port 0: %s", label, index, diff));
+    end
+  end
+endtask
+
+task automatic accept_single(input accept_case_e kind, input int bytes);
+  /*verilator no_inline_task*/
+  gsw_tlp writes[$];
+  writes.push_back(accept_write(bytes));
+  accept_round(kind, writes);
+endtask
+
+task automatic test_bytes_rx_accepted();
+  gsw_tlp writes[$];
+
+  bring_up();
+  keep_received(1'b0);
+  clear_err_status(ACCEPT_PORT);
+
+  // A bad LCRC, the Nak and the replay
+  accept_single(ACCEPT_BAD_LCRC, 68);
+  accept_single(ACCEPT_BAD_LCRC, 36);
+
+  // A nullified copy and the TLP sent again
+  accept_single(ACCEPT_NULLIFIED, 20);
+  accept_single(ACCEPT_NULLIFIED, 136);
+
+  // Duplicates after a replay, one with a 4-DW header and one with a digest
+  writes.push_back(accept_write(16));
+  writes.push_back(accept_write(48, 1'b1));
+  writes.push_back(accept_write(80, 1'b0, 1'b1));
+  accept_round(ACCEPT_DUPLICATE, writes);
+
+  check_err_regs(ACCEPT_PORT);
+  model_close();
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_dll_test(input string name, output bit found);
@@ -524,6 +734,7 @@ task automatic gsw_run_dll_test(input string name, output bit found);
     "rx_framing":              `GSW_TEST(test_rx_framing())
     "link_crc_standard":       `GSW_TEST(test_link_crc_standard())
     "hold_nullify_lcrc":       `GSW_TEST(test_hold_nullify_lcrc())
+    "bytes_rx_accepted":       `GSW_TEST(test_bytes_rx_accepted())
     default:                   found = 1'b0;
   endcase
 endtask
