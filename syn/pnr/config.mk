@@ -32,8 +32,14 @@ PNR_MACROS                 = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fak
 
 export ADDITIONAL_LEFS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# The header store keeps the platform's halo of 10 um. With 2 um the placer
+# abuts its macros at their clock pin corners, which leaves no row for the
+# leaf buffer there, and the late clock of those macros breaks hold from the
+# write ports at BC.
+PNR_WIDE_HALO_UNITS        = gsw_hdr_store
+export MACRO_PLACE_HALO    = $(if $(filter $(PNR_UNIT),$(PNR_WIDE_HALO_UNITS)),10 10,2 2)
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement
