@@ -756,6 +756,30 @@ select bytes. One read and one write may be outstanding at a time, and the
 slave accepts address and data of a write in any order. The register map is in
 :doc:`registers`.
 
+3.8.1 Counter Events
+--------------------
+
+Each port slice flags its counter events to the control slice on ``count_o``
+(``port_count_t`` of ``gsw_cfg_pkg``), which is registered at the slice edge. The
+fields of one cycle are listed below.
+
+========= ======= ========== ===============================================================
+Field     Width   Counter    Flagged when
+========= ======= ========== ===============================================================
+tlp_rx    1       TLP_RX     A TLP accepted by the receive data link layer reaches its end
+                             status
+bytes_rx  13      BYTES_RX   Bytes of the TLP flagged in ``tlp_rx`` in the same cycle, and
+                             zero in every other cycle
+tlp_tx    1       TLP_TX     The transmit data link layer takes the last beat of a TLP that
+                             is not nullified and not a replay
+bytes_tx  6       BYTES_TX   Bytes of the beat that the transmit data link layer takes from
+                             the egress transaction layer, zero for a closing beat with
+                             ``nullify`` set
+nak_rx    1       NAK_RX     A Nak inside the window of 3.4.3 is received
+nak_tx    1       NAK_TX     A Nak is loaded into the register towards the PHY
+replay    1       REPLAY     A replay starts (3.4.3)
+========= ======= ========== ===============================================================
+
 3.9 Slot Signals
 ================
 

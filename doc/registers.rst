@@ -161,11 +161,14 @@ Offset   Name            Access  Reset        Description
 =======  ==============  ======  ===========  ===============================================
 
 The counters follow section 4.2.1. The port slice and the buffer slice define each
-event, and a counter adds one per cycle in which its event is flagged (for the byte
-counters, the number of bytes reported in that cycle). TLP_RX and BYTES_RX count the
-TLPs that the receive data link layer accepts, so duplicates, nullified TLPs and TLPs
-with a bad LCRC are not counted. The byte counters count prefix, header, payload and digest
-bytes, not the sequence number or the LCRC. REPLAY counts a replay timer expiry as a
+event (section 3.8.1 of :doc:`interface`), and a counter adds one per cycle in which
+its event is flagged. A byte counter adds the number of bytes reported in that cycle.
+TLP_RX and BYTES_RX count the TLPs that the receive data link layer accepts, malformed
+TLPs included, so duplicates, nullified TLPs and TLPs with a bad LCRC are not counted.
+BYTES_RX adds the bytes of a TLP in the cycle in which TLP_RX counts that TLP. The byte
+counters count prefix, header, payload and digest bytes, not the sequence number or the
+LCRC. A received TLP of more than 256 beats, which is always malformed, adds to
+BYTES_RX as if its last beat were its 256th. REPLAY counts a replay timer expiry as a
 replay, and Replay Timer Timeout is logged, even when an Ack then purges every TLP
 before one is resent.
 

@@ -277,7 +277,8 @@ package gsw_ctrl_pkg;
   // Counters
   // --------------------------------------------------------------------------
   localparam int unsigned COUNTER_W     = 32;
-  localparam int unsigned COUNTER_INC_W = 6;
+  // Wide enough for the bytes of one received TLP
+  localparam int unsigned COUNTER_INC_W = gsw_cfg_pkg::TLP_BYTES_W;
 
   // Port counters in register order from REG_PORT_COUNTER0, with a hole at 7
   localparam int unsigned NUM_PORT_COUNTERS = 17;

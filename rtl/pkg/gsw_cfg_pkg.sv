@@ -77,10 +77,16 @@ package gsw_cfg_pkg;
     logic [3:0][31:0] hdr_log;
   } port_err_t;
 
+  // Bytes of one received TLP, reported with its count at the LCRC verdict.
+  // 13 bits hold the content of 256 beats.
+  localparam int unsigned TLP_BYTES_W = 13;
+
+  typedef logic [TLP_BYTES_W-1:0] tlp_bytes_t;
+
   typedef struct packed {
     logic       tlp_rx;
     logic       tlp_tx;
-    logic [5:0] bytes_rx;
+    tlp_bytes_t bytes_rx;
     logic [5:0] bytes_tx;
     logic       nak_rx;
     logic       nak_tx;

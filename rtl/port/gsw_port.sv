@@ -85,7 +85,7 @@ module gsw_port
 
   port_err_t                             tl_err;
   logic                                  tlp_rx;
-  logic [5:0]                            bytes_rx;
+  tlp_bytes_t                            bytes_rx;
   logic [5:0]                            bytes_tx;
 
   assign link_disable_o = cfg_i.link_disable;

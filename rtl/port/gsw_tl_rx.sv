@@ -40,7 +40,7 @@ module gsw_tl_rx
   // Events and counts
   output port_err_t     err_o,
   output logic          tlp_rx_o,
-  output logic [5:0]    bytes_rx_o
+  output tlp_bytes_t    bytes_rx_o
 );
 
   localparam int unsigned DW_COUNT_W  = 12;
@@ -257,17 +257,6 @@ module gsw_tl_rx
     route_req.tc           = dw0.tc;
   end
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Bytes of TLP content in the beat, without the sequence and LCRC lanes
-  logic [3:0] content_dws;
-
-  always_comb begin
-    logic [3:0] lane_end;
-    logic [3:0] lane_first;
-    lane_end    = tlp_i.eop ? {1'b0, tlp_i.eop_lane} : 4'd8;
-    lane_first  = tlp_i.sop ? 4'd1 : 4'd0;
-    content_dws = (tlp_i.valid && lane_end > lane_first) ? lane_end - lane_first : '0;
-  end
 
   // ==========================================================================
   // Route lookup, answers in stage 3
@@ -585,9 +574,17 @@ module gsw_tl_rx
   // ==========================================================================
   // Order towards the core and end status
   // ==========================================================================
-  rx_result_t result_in;
-  tlp_desc_t  desc_out;
-  logic       desc_no_cells;
+  rx_result_t   result_in;
+  tlp_desc_t    desc_out;
+  logic         desc_no_cells;
+  content_dws_t lcrc_position;
+  content_dws_t content_dws;
+
+  // Content of the TLP at its end, every DW between the sequence number and
+  // the LCRC. The beat index stops at 255, so a TLP of more than 256 beats,
+  // which is always malformed, counts as if it ended in its 256th beat.
+  assign lcrc_position = {beat_idx3_q, beat3_q.eop_lane};
+  assign content_dws   = (lcrc_position == '0) ? '0 : lcrc_position - 1'b1;
 
   always_comb begin
     desc_out      = tlp_cur.digest ? digest_desc : desc;
@@ -605,6 +602,7 @@ module gsw_tl_rx
     result_in.cls           = tlp_cur.cls;
     result_in.data_credits  = tlp_cur.data_credits;
     result_in.hdr           = tlp_cur.hdr;
+    result_in.content_dws   = content_dws;
   end
 
   gsw_tl_rx_out u_out (
@@ -628,20 +626,9 @@ module gsw_tl_rx
     .ing_end_o      (ing_end_o),
     .received_o     (received_o),
     .err_o          (err_o),
-    .tlp_rx_o       (tlp_rx_o)
+    .tlp_rx_o       (tlp_rx_o),
+    .bytes_rx_o     (bytes_rx_o)
   );
-
-  logic [5:0] bytes_rx_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bytes_rx_q <= '0;
-    end else begin
-      bytes_rx_q <= {content_dws, 2'b00};
-    end
-  end
-
-  assign bytes_rx_o = bytes_rx_q;
 
   // ==========================================================================
   // Assertions
@@ -676,5 +663,31 @@ module gsw_tl_rx
   `GSW_ASSERT(rx_hold_no_overflow, !(hold_q.valid && body_cell.valid && tail_cell.valid))
   `GSW_ASSERT(rx_nullify_at_end, beat2_q.valid && beat2_q.nullify |-> beat2_q.eop)
   `GSW_COVER(rx_cell_held, hold_q.valid)
+
+`ifndef SYNTHESIS
+  // Content DWs beat by beat, against the count taken at the end
+  logic [15:0] seen_dws_q;
+  logic [15:0] beat_dws;
+  logic [15:0] total_dws;
+
+  always_comb begin
+    logic [3:0] lane_end;
+    logic [3:0] lane_first;
+    lane_end   = beat3_q.eop ? {1'b0, beat3_q.eop_lane} : 4'd8;
+    lane_first = beat3_q.sop ? 4'd1 : 4'd0;
+    beat_dws   = (lane_end > lane_first) ? 16'(lane_end - lane_first) : '0;
+    total_dws  = (beat3_q.sop ? '0 : seen_dws_q) + beat_dws;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_dws_q <= '0;
+    end else if (beat3_q.valid) begin
+      seen_dws_q <= beat3_q.eop ? '0 : total_dws;
+    end
+  end
+
+  `GSW_ASSERT(rx_content_counted, eop3 && beat_idx3_q != '1 |-> 16'(content_dws) == total_dws)
+`endif
 
 endmodule

@@ -37,7 +37,8 @@ module gsw_tl_rx_out
   output fc_release_t  release_o,
   output fc_charge_t   received_o,
   output port_err_t    err_o,
-  output logic         tlp_rx_o
+  output logic         tlp_rx_o,
+  output tlp_bytes_t   bytes_rx_o
 );
 
   localparam int unsigned FIFO_DEPTH = 8;
@@ -277,6 +278,7 @@ module gsw_tl_rx_out
   port_err_t  err_d;
   port_err_t  err_q;
   logic       tlp_rx_q;
+  tlp_bytes_t bytes_rx_q;
 
   always_comb begin
     err_d                = '0;
@@ -300,11 +302,13 @@ module gsw_tl_rx_out
       returned_q <= '0;
       err_q      <= '0;
       tlp_rx_q   <= 1'b0;
+      bytes_rx_q <= '0;
     end else begin
       end_q.valid      <= end_pop;
       received_q.valid <= end_pop && link_good && !result_head.overflow;
       returned_q.valid <= end_pop && status == END_MALFORMED && result_head.early_drop;
       tlp_rx_q         <= end_pop && link_good;
+      bytes_rx_q       <= (end_pop && link_good) ? {result_head.content_dws, 2'b00} : '0;
       if (end_pop) begin
         end_q.status            <= status;
         received_q.vc           <= result_head.vc;
@@ -324,6 +328,7 @@ module gsw_tl_rx_out
   assign received_o = received_q;
   assign err_o      = err_q;
   assign tlp_rx_o   = tlp_rx_q;
+  assign bytes_rx_o = bytes_rx_q;
 
   // ==========================================================================
   // Credit releases
@@ -386,10 +391,14 @@ module gsw_tl_rx_out
                                    < (REL_DATA_W + 1)'(1 << REL_DATA_W))
   `GSW_ASSERT(rx_inline_single_dw, desc_q.valid && desc_q.desc.inline_data
                                    |-> desc_q.desc.pay_dw == pay_dw_t'(1))
+  `GSW_ASSERT(rx_bytes_with_tlp, bytes_rx_o != '0 |-> tlp_rx_o)
   `GSW_ASSERT_KNOWN(rx_cell_valid_known, ing_cell_o.valid)
   `GSW_ASSERT_KNOWN(rx_desc_valid_known, ing_desc_o.valid)
   `GSW_ASSERT_KNOWN(rx_end_valid_known, ing_end_o.valid)
   `GSW_COVER(rx_malformed_end, ing_end_o.valid && ing_end_o.status == END_MALFORMED)
   `GSW_COVER(rx_deferred_with_last_cell, emit_desc && desc_head.defer && emit_cell)
+  `GSW_COVER(rx_bytes_of_failed_tlp, end_pop && !link_good && result_head.content_dws != '0)
+  `GSW_COVER(rx_bytes_of_malformed_tlp, end_pop && link_good && result_head.malformed
+                                        && result_head.content_dws != '0)
 
 endmodule
