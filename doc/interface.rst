@@ -665,14 +665,14 @@ The counters of the ports change as below for a nullified send and its resend.
 Counter      Effect
 ============ ==================================================================
 TLP_TX       Counts the TLP once, at the send without nullification
-BYTES_TX     Counts the bytes of the resend and, as for any nullified TLP, the
-             bytes of the beats of the nullified send before its closing beat
+BYTES_TX     Adds the bytes of the TLP once, with its TLP_TX count
 REPLAY       Unchanged, because neither send is a replay of the data link layer
 WRITE_WAIT   Counts, at the ingress port of each waiting write, every cycle in
              which a buffer write of that port waited
 ============ ==================================================================
 
-No counter counts refused reads or nullified sends. A read is refused for the
+No counter counts refused reads, and neither TLP_TX nor BYTES_TX counts a
+nullified send. A read is refused for the
 writes in a cycle in which WRITE_WAIT of at least one port counts, and also in
 the cycle after the cell FIFO of an ingress held three or more cells, which no
 counter shows. The increases of WRITE_WAIT therefore do not bound the cycles
@@ -760,8 +760,10 @@ slave accepts address and data of a write in any order. The register map is in
 --------------------
 
 Each port slice flags its counter events to the control slice on ``count_o``
-(``port_count_t`` of ``gsw_cfg_pkg``), which is registered at the slice edge. The
-fields of one cycle are listed below.
+(``port_count_t`` of ``gsw_cfg_pkg``), which is registered at the slice edge.
+The table below lists the fields of this port only. The credit stall, drop and
+write-wait events of the buffer slice reach the control slice by another port
+and are not part of it.
 
 ========= ======= ========== ===============================================================
 Field     Width   Counter    Flagged when
@@ -770,14 +772,15 @@ tlp_rx    1       TLP_RX     A TLP accepted by the receive data link layer reach
                              status
 bytes_rx  13      BYTES_RX   Bytes of the TLP flagged in ``tlp_rx`` in the same cycle, and
                              zero in every other cycle
-tlp_tx    1       TLP_TX     The transmit data link layer takes the last beat of a TLP that
-                             is not nullified and not a replay
-bytes_tx  6       BYTES_TX   Bytes of the beat that the transmit data link layer takes from
-                             the egress transaction layer, zero for a closing beat with
-                             ``nullify`` set
-nak_rx    1       NAK_RX     A Nak inside the window of 3.4.3 is received
+tlp_tx    1       TLP_TX     The transmit data link layer commits the last beat of a new
+                             TLP that is not nullified to the replay store
+bytes_tx  13      BYTES_TX   Bytes of the TLP flagged in ``tlp_tx`` in the same cycle, and
+                             zero in every other cycle
+nak_rx    1       NAK_RX     In DL_Active, a beat carries one or more Naks inside the window
+                             of 3.4.3, flagged once for the beat
 nak_tx    1       NAK_TX     A Nak is loaded into the register towards the PHY
-replay    1       REPLAY     A replay starts (3.4.3)
+replay    1       REPLAY     A replay is initiated, by an accepted Nak that leaves TLPs
+                             unacknowledged or by a replay timer expiry (3.4.3)
 ========= ======= ========== ===============================================================
 
 3.9 Slot Signals

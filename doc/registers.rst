@@ -148,7 +148,7 @@ Offset   Name            Access  Reset        Description
 0x4C     BYTES_TX        RO      0x00000000   TLP bytes transmitted
 0x50     NAK_RX          RO      0x00000000   NAK DLLPs received
 0x54     NAK_TX          RO      0x00000000   NAK DLLPs sent
-0x58     REPLAY          RO      0x00000000   Replays started
+0x58     REPLAY          RO      0x00000000   Replays initiated
 0x60     STALL_PH        RO      0x00000000   Cycles stalled on posted header credits
 0x64     STALL_PD        RO      0x00000000   Cycles stalled on posted data credits
 0x68     STALL_NPH       RO      0x00000000   Cycles stalled on non-posted header credits
@@ -160,17 +160,29 @@ Offset   Name            Access  Reset        Description
 0x80     WRITE_WAIT      RO      0x00000000   Cycles a buffer write of this port waited
 =======  ==============  ======  ===========  ===============================================
 
-The counters follow section 4.2.1. The port slice and the buffer slice define each
-event (section 3.8.1 of :doc:`interface`), and a counter adds one per cycle in which
-its event is flagged. A byte counter adds the number of bytes reported in that cycle.
+The counters follow section 4.2.1. The events of the port slice are given in
+section 3.8.1 of :doc:`interface`, and those of the buffer slice define the stall,
+drop and WRITE_WAIT counters. A counter adds one per cycle in which its event is
+flagged, and a byte counter adds the number of bytes reported in that cycle. The
+byte counters count prefix, header, payload and digest bytes, not the sequence
+number or the LCRC.
+
 TLP_RX and BYTES_RX count the TLPs that the receive data link layer accepts, malformed
 TLPs included, so duplicates, nullified TLPs and TLPs with a bad LCRC are not counted.
-BYTES_RX adds the bytes of a TLP in the cycle in which TLP_RX counts that TLP. The byte
-counters count prefix, header, payload and digest bytes, not the sequence number or the
-LCRC. A received TLP of more than 256 beats, which is always malformed, adds to
-BYTES_RX as if its last beat were its 256th. REPLAY counts a replay timer expiry as a
-replay, and Replay Timer Timeout is logged, even when an Ack then purges every TLP
-before one is resent.
+BYTES_RX adds the bytes of a TLP in the cycle in which TLP_RX counts that TLP. A
+received TLP of more than 256 beats, which is always malformed, adds to BYTES_RX as if
+its last beat were its 256th.
+
+TLP_TX and BYTES_TX count the same sends. A TLP sent without nullification is counted
+once, when the transmit data link layer takes its last beat, and BYTES_TX adds its
+bytes in the cycle in which TLP_TX counts it. A nullified send adds to neither
+counter. A TLP that the data link layer replays after a Nak or a replay timer expiry
+is not counted again, and REPLAY counts the replay. A TLP that is counted and then
+lost in the transmit path before the PHY takes it, at a LinkUp fall, on leaving
+DL_Active or when a hold closes it nullified, stays counted.
+
+REPLAY counts a replay timer expiry as a replay, and Replay Timer Timeout is logged,
+even when an Ack then purges every TLP before one is resent.
 
 PORT_STATUS has the fields below.
 

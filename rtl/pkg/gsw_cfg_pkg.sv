@@ -77,7 +77,7 @@ package gsw_cfg_pkg;
     logic [3:0][31:0] hdr_log;
   } port_err_t;
 
-  // Bytes of one received TLP, reported with its count at the LCRC verdict.
+  // Bytes of one TLP, reported in the cycle in which the TLP is counted.
   // 13 bits hold the content of 256 beats.
   localparam int unsigned TLP_BYTES_W = 13;
 
@@ -87,7 +87,7 @@ package gsw_cfg_pkg;
     logic       tlp_rx;
     logic       tlp_tx;
     tlp_bytes_t bytes_rx;
-    logic [5:0] bytes_tx;
+    tlp_bytes_t bytes_tx;
     logic       nak_rx;
     logic       nak_tx;
     logic       replay;

@@ -86,7 +86,7 @@ module gsw_port
   port_err_t                             tl_err;
   logic                                  tlp_rx;
   tlp_bytes_t                            bytes_rx;
-  logic [5:0]                            bytes_tx;
+  tlp_bytes_t                            sent_bytes;
 
   assign link_disable_o = cfg_i.link_disable;
 
@@ -202,15 +202,15 @@ module gsw_port
   // Egress formatter
   // ==========================================================================
   gsw_tl_tx u_tl_tx (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .dl_state_i (dl_state),
-    .egr_xfer_i (egr_xfer_i),
-    .egr_ready_o(egr_ready_o),
-    .egr_done_o (egr_done_o),
-    .tlp_o      (tx_tlp),
-    .tlp_ready_i(tx_tlp_ready),
-    .bytes_tx_o (bytes_tx)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .dl_state_i  (dl_state),
+    .egr_xfer_i  (egr_xfer_i),
+    .egr_ready_o (egr_ready_o),
+    .egr_done_o  (egr_done_o),
+    .tlp_o       (tx_tlp),
+    .tlp_ready_i (tx_tlp_ready),
+    .sent_bytes_o(sent_bytes)
   );
 
   // ==========================================================================
@@ -275,7 +275,7 @@ module gsw_port
     count_d.tlp_rx   = tlp_rx;
     count_d.tlp_tx   = tlp_sent;
     count_d.bytes_rx = bytes_rx;
-    count_d.bytes_tx = bytes_tx;
+    count_d.bytes_tx = tlp_sent ? sent_bytes : '0;
     count_d.nak_rx   = nak_rx;
     count_d.nak_tx   = nak_tx;
     count_d.replay   = replay;
@@ -309,6 +309,8 @@ module gsw_port
               |-> !phy_tx_o.valid)
   `GSW_ASSERT(port_start_only_active,
               phy_tx_o.valid && phy_tx_o.tlp_start && !$past(start_waiting) |-> dl_state == DL_ACTIVE)
+  `GSW_ASSERT(port_tlp_tx_with_bytes, tlp_sent |-> sent_bytes != '0)
+  `GSW_ASSERT(port_bytes_tx_with_tlp, count_o.bytes_tx != '0 |-> count_o.tlp_tx)
   `GSW_ASSERT_KNOWN(port_tx_valid_known, phy_tx_o.valid)
   `GSW_ASSERT_KNOWN(port_ing_desc_known, ing_desc_o.valid)
 

@@ -7,6 +7,8 @@
 module gsw_tl_tx
   import gsw_pkg::*;
   import gsw_tlp_pkg::*;
+  import gsw_cfg_pkg::TLP_BYTES_W;
+  import gsw_cfg_pkg::tlp_bytes_t;
 #(
   parameter int unsigned FIFO_DEPTH  = 8,
   parameter int unsigned START_BEATS = 4
@@ -25,15 +27,17 @@ module gsw_tl_tx
   input  logic       tlp_ready_i,
 
   // Counts
-  output logic [5:0] bytes_tx_o
+  output tlp_bytes_t sent_bytes_o
 );
 
   localparam int unsigned CNT_W      = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned CELL_IDX_W = 5;
   localparam int unsigned POS_W      = 8;
+  localparam int unsigned BEAT_IDX_W = TLP_BYTES_W - 2 - LANE_W;
 
   typedef logic [CELL_IDX_W-1:0] cell_idx_t;
   typedef logic [POS_W-1:0]      wire_pos_t;
+  typedef logic [BEAT_IDX_W-1:0] beat_idx_t;
 
   // ==========================================================================
   // Realignment, one beat per accepted cell plus a closing beat
@@ -384,28 +388,47 @@ module gsw_tl_tx
   // Completion and counts
   // ==========================================================================
   egr_done_t  done_q;
-  logic [5:0] bytes_tx_q;
+  beat_idx_t  beat_idx_q;
+  logic       close_q;
+  tlp_bytes_t close_bytes_q;
+  tlp_bytes_t sent_bytes_q;
 
-  logic [3:0] lane_end;
-  logic [3:0] lane_first;
-
-  assign lane_end   = sent_eop ? 4'(sent_lane) + 4'd1 : 4'd8;
-  assign lane_first = sent_sop ? 4'd1 : 4'd0;
-
+  // The bytes of a closed TLP are held from the second cycle after the DLL
+  // takes its last beat until the second cycle after it takes the last beat
+  // of the next TLP. The DLL commits a TLP at least one cycle after taking
+  // its last beat, flags it for TLP_TX in the next cycle and takes no other
+  // beat before the commit or the drop, so the bytes held in the cycle of
+  // that flag are those of the flagged TLP. A nullified TLP holds zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q     <= '0;
-      bytes_tx_q <= '0;
+      done_q        <= '0;
+      beat_idx_q    <= '0;
+      close_q       <= 1'b0;
+      close_bytes_q <= '0;
+      sent_bytes_q  <= '0;
     end else begin
       done_q.valid     <= done_valid;
       done_q.nullified <= done_nullified;
-      bytes_tx_q       <= (sent_valid && !sent_nullify)
-                        ? {lane_end - lane_first, 2'b00} : '0;
+
+      // Content DWs, lane 1 of the first beat to the end lane
+      if (!link_active) begin
+        beat_idx_q <= '0;
+      end else if (sent_valid) begin
+        beat_idx_q <= sent_eop ? '0 : beat_idx_q + 1'b1;
+      end
+      close_q <= sent_valid && sent_eop;
+      if (sent_valid && sent_eop) begin
+        close_bytes_q <= sent_nullify ? '0 : {beat_idx_q, sent_lane, 2'b00};
+      end
+
+      if (close_q) begin
+        sent_bytes_q <= close_bytes_q;
+      end
     end
   end
 
-  assign egr_done_o = done_q;
-  assign bytes_tx_o = bytes_tx_q;
+  assign egr_done_o   = done_q;
+  assign sent_bytes_o = sent_bytes_q;
 
   // ==========================================================================
   // Assertions
@@ -421,9 +444,43 @@ module gsw_tl_tx
   `GSW_ASSERT(tx_nullify_at_end, out_q.valid && out_q.nullify |-> out_q.eop)
   `GSW_ASSERT(tx_cut_is_closing_beat, cut_q |-> out_q.valid && out_q.eop && out_q.nullify)
   `GSW_ASSERT(tx_cut_alone, !(cut_now && accept && out_q.eop))
+  `GSW_ASSERT(tx_first_beat_index, sent_valid && sent_sop |-> beat_idx_q == '0)
+  `GSW_ASSERT(tx_beat_index_bounded, sent_valid && !sent_eop |-> beat_idx_q != '1)
   `GSW_ASSERT_KNOWN(tx_ready_known, egr_ready_o)
   `GSW_ASSERT_KNOWN(tx_valid_known, tlp_o.valid)
   `GSW_COVER(tx_ran_dry, out_free && open_q && fifo_empty && link_active)
   `GSW_COVER(tx_closing_beat, extra_q.valid)
+  `GSW_COVER(tx_nullified_close_taken, sent_valid && sent_eop && sent_nullify && !cut_q)
+  `GSW_COVER(tx_cut_close_taken, sent_valid && cut_q)
+  `GSW_COVER(tx_open_send_dropped, !link_active && beat_idx_q != '0)
+
+`ifndef SYNTHESIS
+  // Content DWs beat by beat, against the count taken at the end
+  logic [15:0] seen_dws_q;
+  logic [15:0] beat_dws;
+  logic [15:0] total_dws;
+
+  always_comb begin
+    logic [3:0] lane_end;
+    logic [3:0] lane_first;
+    lane_end   = sent_eop ? 4'(sent_lane) + 4'd1 : 4'd8;
+    lane_first = sent_sop ? 4'd1 : 4'd0;
+    beat_dws   = 16'(lane_end - lane_first);
+    total_dws  = (sent_sop ? '0 : seen_dws_q) + beat_dws;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_dws_q <= '0;
+    end else if (!link_active) begin
+      seen_dws_q <= '0;
+    end else if (sent_valid) begin
+      seen_dws_q <= sent_eop ? '0 : total_dws;
+    end
+  end
+
+  `GSW_ASSERT(tx_content_counted, sent_valid && sent_eop && !sent_nullify
+                                  |=> 16'(close_bytes_q) == $past(total_dws) << 2)
+`endif
 
 endmodule
