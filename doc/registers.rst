@@ -173,13 +173,16 @@ BYTES_RX adds the bytes of a TLP in the cycle in which TLP_RX counts that TLP. A
 received TLP of more than 256 beats, which is always malformed, adds to BYTES_RX as if
 its last beat were its 256th.
 
-TLP_TX and BYTES_TX count the same sends. A TLP sent without nullification is counted
-once, when the transmit data link layer takes its last beat, and BYTES_TX adds its
-bytes in the cycle in which TLP_TX counts it. A nullified send adds to neither
-counter. A TLP that the data link layer replays after a Nak or a replay timer expiry
-is not counted again, and REPLAY counts the replay. A TLP that is counted and then
-lost in the transmit path before the PHY takes it, at a LinkUp fall, on leaving
-DL_Active or when a hold closes it nullified, stays counted.
+TLP_TX and BYTES_TX count the same sends. A TLP is counted once, when the transmit
+data link layer commits its last beat to the replay store (section 3.8.1 of
+:doc:`interface`), and BYTES_TX adds its bytes in the cycle in which TLP_TX counts
+it. A send that the transmit transaction layer ends nullified, a cut-through TLP
+whose received copy failed or an underrun (sections 3.6.5 and 3.6.6 of
+:doc:`interface`), is not committed and adds to neither counter. A TLP that the
+data link layer replays after a Nak or a replay timer expiry is not counted again,
+and REPLAY counts the replay. A committed TLP that is lost in the transmit path
+before the PHY takes it, at a LinkUp fall, on leaving DL_Active or when a hold
+closes it nullified, stays counted.
 
 REPLAY counts a replay timer expiry as a replay, and Replay Timer Timeout is logged,
 even when an Ack then purges every TLP before one is resent.

@@ -277,7 +277,7 @@ package gsw_ctrl_pkg;
   // Counters
   // --------------------------------------------------------------------------
   localparam int unsigned COUNTER_W     = 32;
-  // Wide enough for the bytes of one received TLP
+  // Wide enough for the bytes of one TLP
   localparam int unsigned COUNTER_INC_W = gsw_cfg_pkg::TLP_BYTES_W;
 
   // Port counters in register order from REG_PORT_COUNTER0, with a hole at 7
