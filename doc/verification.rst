@@ -230,6 +230,19 @@ cpl_vc1_credit             TC1 on VC1 at ports 0 and 3, whose partners advertise
                            and CA for reads routed to a contained port. A TC1 completion beyond the
                            VC1 limit must wait for a returned credit, and the TC0 completions sent
                            between them must leave
+counter_rx_rules           Malformed and prefixed writes, digests and 4-DW headers, a bad LCRC on port
+                           5 under traffic, bad writes back to back with good ones on a full-rate
+                           link, writes nullified by the PHY on their one beat, duplicates after a Nak
+                           replay and a write beyond the advertised credits. Every TLP that the
+                           receive DLL accepts counts once in TLP_RX and BYTES_RX, one Nak is counted
+                           per error, and no other link counter of any port moves
+counter_tx_rules           Writes, a read and a converted configuration read sent once, a Nak replay,
+                           a timer replay, a cut-through copy nullified by its ingress LCRC, an
+                           underrun with its resend, and the completions and broadcast copies of the
+                           internal function. TLP_TX, BYTES_TX, NAK_RX and REPLAY of every port follow
+                           :doc:`registers` 4.3 and :doc:`interface` 3.6.6, with a nullified send
+                           adding the bytes of its beats before the closing beat. TLP_TX and BYTES_TX
+                           of a replayed TLP are reported and not checked
 ========================== ===========================================================================
 
 5.2.2 Credits and Flow Control

@@ -1434,6 +1434,431 @@ task automatic test_cpl_vc1_credit();
 endtask
 
 // ============================================================================
+// Link counters of received and transmitted TLPs
+// ============================================================================
+localparam int          LINK_COUNTERS   = 7;
+localparam int          COUNT_TLP_RX    = 0;
+localparam int          COUNT_TLP_TX    = 1;
+localparam int          COUNT_BYTES_RX  = 2;
+localparam int          COUNT_BYTES_TX  = 3;
+localparam int          COUNT_NAK_RX    = 4;
+localparam int          COUNT_NAK_TX    = 5;
+localparam int          COUNT_REPLAY    = 6;
+localparam int          UNCHECKED       = -1;
+localparam int unsigned STAND_STILL     = 2000;
+
+bit [31:0] link_start[NUM_PORTS][LINK_COUNTERS];
+int        link_expect[NUM_PORTS][LINK_COUNTERS];
+int        link_nullified_mark[NUM_PORTS];
+
+function automatic string link_counter_name(input int index);
+  case (index)
+    COUNT_TLP_RX:   return "TLP_RX";
+    COUNT_TLP_TX:   return "TLP_TX";
+    COUNT_BYTES_RX: return "BYTES_RX";
+    COUNT_BYTES_TX: return "BYTES_TX";
+    COUNT_NAK_RX:   return "NAK_RX";
+    COUNT_NAK_TX:   return "NAK_TX";
+    default:        return "REPLAY";
+  endcase
+endfunction
+
+// Bytes between the sequence number and the LCRC
+function automatic int tlp_bytes(input gsw_tlp tlp);
+  dw_q_t dws;
+  tlp.to_dws(dws);
+  return 4 * dws.size();
+endfunction
+
+// A nullified send counts the bytes of its beats before the closing beat,
+// which leaves out the sequence DW in lane 0 of the first beat
+function automatic int nullified_bytes(input int port, input int first);
+  int bytes;
+  int beats;
+  bytes = 0;
+  for (int index = first; index < partners[port].nullified_frames.size(); index++) begin
+    beats = (partners[port].nullified_frames[index].size() + 7) / 8;
+    if (beats > 1) bytes += 4 * (8 * (beats - 1) - 1);
+    $display("NOTE  port %0d: nullified send of %0d DWs in %0d beats", port,
+             partners[port].nullified_frames[index].size(), beats);
+  end
+  return bytes;
+endfunction
+
+function automatic void expect_received(input int port, input gsw_tlp tlp);
+  link_expect[port][COUNT_TLP_RX]   += 1;
+  link_expect[port][COUNT_BYTES_RX] += tlp_bytes(tlp);
+endfunction
+
+function automatic void expect_sent(input int port, input gsw_tlp tlp);
+  link_expect[port][COUNT_TLP_TX]   += 1;
+  link_expect[port][COUNT_BYTES_TX] += tlp_bytes(tlp);
+endfunction
+
+// Sent by the partner of source, counted there, and counted at target when
+// the switch forwards it
+function automatic void send_counted(input int source, input int target, input gsw_tlp tlp,
+                                     input bit forwarded = 1'b1);
+  partners[source].send(tlp);
+  expect_received(source, tlp);
+  if (forwarded) expect_sent(target, tlp);
+endfunction
+
+// Every link counter of every port read, with a rise of zero expected
+task automatic link_counts_open();
+  /*verilator no_inline_task*/
+  logic [31:0] value;
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    partners[port].keep_nullified = 1'b1;
+    link_nullified_mark[port]     = partners[port].nullified_frames.size();
+    for (int index = 0; index < LINK_COUNTERS; index++) begin
+      axi_read(port_register(port, PORT_TLP_RX + 16'(4 * index)), value);
+      link_start[port][index]  = value;
+      link_expect[port][index] = 0;
+    end
+  end
+endtask
+
+// Each rise against its expectation, with the nullified sends that the
+// partners saw added to BYTES_TX
+task automatic link_counts_close(input string label);
+  /*verilator no_inline_task*/
+  logic [31:0] value;
+  bit [31:0]   rise;
+  string       line;
+  string       detail;
+  bit          listed;
+  int          nullified;
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    nullified = nullified_bytes(port, link_nullified_mark[port]);
+    if (link_expect[port][COUNT_BYTES_TX] != UNCHECKED) begin
+      link_expect[port][COUNT_BYTES_TX] += nullified;
+    end
+    line   = "";
+    listed = 1'b0;
+    for (int index = 0; index < LINK_COUNTERS; index++) begin
+      axi_read(port_register(port, PORT_TLP_RX + 16'(4 * index)), value);
+      rise = value - link_start[port][index];
+      if (rise != 0 || link_expect[port][index] != 0) listed = 1'b1;
+      if (link_expect[port][index] == UNCHECKED) begin
+        line = {line, $sformatf(" %s +%0d (not checked)", link_counter_name(index), rise)};
+      end else begin
+        line = {line, $sformatf(" %s +%0d", link_counter_name(index), rise)};
+        if (rise != 32'(link_expect[port][index])) begin
+          detail = "";
+          if (index == COUNT_BYTES_TX && nullified != 0) begin
+            detail = $sformatf(" (%0d of them for nullified sends)", nullified);
+          end
+          tb_error($sformatf("%s: %s of port %0d rose by %0d, expected %0d%s", label,
+                             link_counter_name(index), port, rise, link_expect[port][index],
+                             detail));
+        end
+      end
+    end
+    if (listed) $display("NOTE  %s: port %0d%s", label, port, line);
+  end
+endtask
+
+task automatic link_settle();
+  /*verilator no_inline_task*/
+  settle(40000);
+  wait_cycles(40);
+endtask
+
+// Writes from port 3 to port 0 back to back on a full-rate link, one of them
+// with a bad LCRC
+task automatic back_to_back_round(input int lengths[4], input int bad, input string label);
+  /*verilator no_inline_task*/
+  link_counts_open();
+  phys[3].rx_lcrc_pick.push_back(phys[3].rx_tlps + longint'(bad));
+  foreach (lengths[index]) send_counted(3, 0, make_write(3, 0, lengths[index]));
+  link_expect[3][COUNT_NAK_TX] = 1;
+  link_settle();
+  link_counts_close(label);
+endtask
+
+// A write nullified by the PHY on its one beat, so the partner takes it as
+// sent. A write behind it opens a sequence gap and a Nak, and without one the
+// partner's replay timer resends it.
+task automatic one_beat_nullify(input int length, input bit follow, input string label);
+  /*verilator no_inline_task*/
+  link_counts_open();
+  phys[3].rx_nullify = 1;
+  send_counted(3, 0, make_write(3, 0, length));
+  if (follow) begin
+    send_counted(3, 0, make_write(3, 0, 8));
+    link_expect[3][COUNT_NAK_TX] = 1;
+  end
+  link_settle();
+  if (phys[3].rx_nullify != 0) tb_error($sformatf("%s: the PHY nullified no TLP", label));
+  link_counts_close(label);
+endtask
+
+// ============================================================================
+// Receive counters
+// ============================================================================
+task automatic test_counter_rx_rules();
+  gsw_tlp          tlp;
+  dw_q_t           header;
+  dw_q_t           data;
+  int              limit;
+  int              still;
+  longint unsigned replays;
+  longint unsigned delivered;
+
+  // Port 7 takes four posted headers and returns none until the last case
+  partners[7].set_credits(0, CLASS_P, 4, 64);
+  partners[7].withhold[0][int'(CLASS_P)] = 1'b1;
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  // Malformed: a Length of 9 over 8 DWs, and 129 DWs
+  link_counts_open();
+  send_counted(3, 0, bad_length_write(3, 0), 1'b0);
+  send_counted(3, 0, make_write(3, 0, 129), 1'b0);
+  link_settle();
+  link_counts_close("malformed writes");
+
+  // A prefix ahead of a write with a 3-DW header, malformed as well
+  link_counts_open();
+  header = '{32'h9000_0000, 32'h4000_0002, {source_rid(3), 16'hC3FF}, HOST_MEMORY[31:0]};
+  data   = '{32'hD3D3_0001, 32'hD3D3_0002};
+  send_counted(3, 0, tlp_raw(header, data), 1'b0);
+  link_settle();
+  link_counts_close("prefixed write");
+
+  // Digests and 4-DW headers, forwarded to port 0 with their bytes
+  link_counts_open();
+  send_counted(3, 0, with_digest(make_write(3, 0, 8), 32'hEC30_0001));
+  send_counted(3, 0, with_digest(make_write(3, 0, 16, 0, 1'b1), 32'hEC30_0002));
+  send_counted(3, 0, make_write(3, 0, 1, 0, 1'b1));
+  send_counted(3, 0, make_write(3, 0, 64, 0, 1'b1));
+  link_settle();
+  link_counts_close("digests and 4-DW headers");
+
+  // A bad LCRC in the sixth write of port 5 while port 2 streams to port 6
+  link_counts_open();
+  phys[5].rx_lcrc_pick.push_back(phys[5].rx_tlps + 5);
+  for (int index = 0; index < 12; index++) begin
+    tlp = make_write(5, 1, random_length());
+    if (index >= 5 && index <= 7) begin
+      $display("NOTE  port 5 write %0d: %0d bytes", index, tlp_bytes(tlp));
+    end
+    send_counted(5, 1, tlp);
+    send_counted(2, 6, make_write(2, 6, random_length()));
+  end
+  link_expect[5][COUNT_NAK_TX] = 1;
+  link_settle();
+  if (phys[5].rx_lcrc_pick.size() != 0) tb_error("port 5: the PHY corrupted no TLP");
+  link_counts_close("bad LCRC on port 5 in mid-traffic");
+
+  // Back to back on a full-rate link: a bad one between good ones
+  phys[3].set_rate(1'b1);
+  back_to_back_round('{1, 1, 1, 1}, 1, "one-beat writes, the second bad");
+  back_to_back_round('{24, 3, 24, 3}, 1, "one-beat bad write between long ones");
+  back_to_back_round('{3, 24, 1, 1}, 1, "long bad write, a one-beat write in the next beat");
+  one_beat_nullify(1, 1'b1, "one-DW write nullified, a write in the next beat");
+  phys[3].set_rate(1'b0);
+
+  // Nullified on one beat
+  one_beat_nullify(3, 1'b1, "full beat nullified, a write behind it");
+  one_beat_nullify(1, 1'b1, "one-DW write nullified, a write behind it");
+  one_beat_nullify(1, 1'b0, "one-DW write nullified alone");
+
+  // The partner ignores Acks, so the writes accepted in the replay after the
+  // Nak come again as duplicates on its replay timer
+  link_counts_open();
+  replays                    = partners[3].replays;
+  partners[3].drop_acks      = 1'b1;
+  partners[3].replay_timeout = 800;
+  phys[3].rx_lcrc_pick.push_back(phys[3].rx_tlps + 1);
+  for (int index = 0; index < 4; index++) send_counted(3, 0, make_write(3, 0, 1 + 5 * index));
+  repeat (20000) begin
+    if (partners[3].replays >= replays + 2) break;
+    @(posedge clk);
+  end
+  partners[3].drop_acks = 1'b0;
+  link_expect[3][COUNT_NAK_TX] = 1;
+  link_settle();
+  partners[3].replay_timeout = 3000;
+  $display("NOTE  port 3 partner: %0d replays", partners[3].replays - replays);
+  if (partners[3].replays - replays < 2) tb_error("port 3: no replay after the Nak's replay");
+  link_counts_close("duplicates after a Nak-driven replay");
+
+  // Port 3 fills its header partition behind port 7 until its posted header
+  // limit stands still, then sends one write beyond it
+  for (int index = 0; index < 300; index++) partners[3].send(make_write(3, 7, 1));
+  still = 0;
+  limit = partners[3].cl_hdr[0][int'(CLASS_P)];
+  repeat (60000) begin
+    @(posedge clk);
+    if (partners[3].cl_hdr[0][int'(CLASS_P)] != limit ||
+        partners[3].credits_ok(0, int'(CLASS_P), 1)) begin
+      limit = partners[3].cl_hdr[0][int'(CLASS_P)];
+      still = 0;
+    end else if (++still >= STAND_STILL) begin
+      break;
+    end
+  end
+  if (still < STAND_STILL) tb_error("the posted header limit of port 3 never stood still");
+  partners[3].tx_q.delete();
+  wait_cycles(200);
+  link_counts_open();
+  tlp = make_write(3, 0, 64);
+  tlp.tx_ignore_credits = 1'b1;
+  model_env.overflow_headers[3] = '{tlp.hdr[0], tlp.hdr[1]};
+  partners[3].send(tlp);
+  expect_received(3, tlp);
+  wait_cycles(STAND_STILL);
+  link_counts_close("write beyond the advertised credits");
+
+  // Port 7 then sends every held write once
+  link_counts_open();
+  delivered = partners[7].rx_tlps;
+  partners[7].withhold[0][int'(CLASS_P)] = 1'b0;
+  partners[7].release_held(0, CLASS_P);
+  link_settle();
+  delivered = partners[7].rx_tlps - delivered;
+  link_expect[7][COUNT_TLP_TX]   = int'(delivered);
+  link_expect[7][COUNT_BYTES_TX] = 16 * int'(delivered);
+  link_counts_close("held writes drained to port 7");
+  model_close(200000);
+endtask
+
+// ============================================================================
+// Transmit counters
+// ============================================================================
+task automatic test_counter_tx_rules();
+  gsw_tlp          tlp;
+  gsw_tlp          message;
+  bit [31:0]       value;
+  longint unsigned seen;
+  longint unsigned nullified;
+
+  bring_up();
+  auto_complete_all(1'b1);
+  keep_received(1'b0);
+
+  // Sent once: writes, a read and a configuration read converted to Type 0,
+  // with the partner's completions back to port 0
+  link_counts_open();
+  send_counted(3, 5, make_write(3, 5, 1));
+  send_counted(3, 5, make_write(3, 5, 64, 0, 1'b1));
+  send_counted(3, 5, with_digest(make_write(3, 5, 8), 32'hEC50_0001));
+  tlp = make_read(0, 5, 8);
+  send_counted(0, 5, tlp);
+  link_expect[5][COUNT_TLP_RX]   += 1;
+  link_expect[5][COUNT_BYTES_RX] += 12 + 4 * 8;
+  link_expect[0][COUNT_TLP_TX]   += 1;
+  link_expect[0][COUNT_BYTES_TX] += 12 + 4 * 8;
+  host_cfg_raw(1'b0, 1'b1, port_bus(5), 5'd0, 3'd0, CFG_COMMAND, 32'h0);
+  link_expect[0][COUNT_TLP_RX]   += 1;
+  link_expect[0][COUNT_BYTES_RX] += 12;
+  link_expect[5][COUNT_TLP_TX]   += 1;
+  link_expect[5][COUNT_BYTES_TX] += 12;
+  link_expect[5][COUNT_TLP_RX]   += 1;
+  link_expect[5][COUNT_BYTES_RX] += 16;
+  link_expect[0][COUNT_TLP_TX]   += 1;
+  link_expect[0][COUNT_BYTES_TX] += 16;
+  link_settle();
+  link_counts_close("TLPs sent once");
+
+  // The partner of port 5 gets the write with a bad LCRC and sends a Nak
+  link_counts_open();
+  seen = partners[5].rx_tlps + partners[5].rx_bad_lcrc + partners[5].rx_duplicates;
+  phys[5].tx_bad_lcrc = 1;
+  send_counted(3, 5, make_write(3, 5, 32));
+  link_expect[5][COUNT_TLP_TX]   = UNCHECKED;
+  link_expect[5][COUNT_BYTES_TX] = UNCHECKED;
+  link_expect[5][COUNT_NAK_RX]   = 1;
+  link_expect[5][COUNT_REPLAY]   = 1;
+  link_settle();
+  $display("NOTE  port 5 partner: %0d sends of one write of %0d bytes",
+           partners[5].rx_tlps + partners[5].rx_bad_lcrc + partners[5].rx_duplicates - seen,
+           12 + 4 * 32);
+  link_counts_close("replay after a Nak");
+
+  // The partner of port 5 holds its Acks until the switch's replay timer has
+  // resent the write
+  link_counts_open();
+  seen = partners[5].rx_duplicates;
+  partners[5].mute_acks = 1'b1;
+  send_counted(3, 5, make_write(3, 5, 16));
+  repeat (20000) begin
+    if (partners[5].rx_duplicates != seen) break;
+    @(posedge clk);
+  end
+  partners[5].mute_acks = 1'b0;
+  if (partners[5].rx_duplicates == seen) tb_error("port 5: the switch replayed nothing");
+  link_expect[5][COUNT_TLP_TX]   = UNCHECKED;
+  link_expect[5][COUNT_BYTES_TX] = UNCHECKED;
+  link_expect[5][COUNT_REPLAY]   = 1;
+  link_settle();
+  $display("NOTE  port 5 partner: %0d duplicates of one write of %0d bytes",
+           partners[5].rx_duplicates - seen, 12 + 4 * 16);
+  link_counts_close("replay after a replay timer expiry");
+
+  // A write from a slow ingress cut through to port 4 fails its LCRC there,
+  // and its copy is nullified and never resent. The partner's good replay
+  // follows as a new TLP.
+  link_counts_open();
+  nullified                = partners[4].rx_nullified;
+  partners[1].tlp_beat_gap = 3;
+  phys[1].rx_lcrc_pick.push_back(phys[1].rx_tlps);
+  send_counted(1, 4, make_write(1, 4, 128));
+  link_expect[1][COUNT_BYTES_RX] = UNCHECKED;
+  link_expect[1][COUNT_NAK_TX]   = 1;
+  link_settle();
+  partners[1].tlp_beat_gap = 0;
+  $display("NOTE  port 4 partner: %0d nullified copies", partners[4].rx_nullified - nullified);
+  if (partners[4].rx_nullified == nullified) tb_error("port 4: no cut-through copy was nullified");
+  link_counts_close("cut-through copy of a write with a bad LCRC");
+
+  // A write that pauses in mid-payload underruns at port 5 and is resent
+  link_counts_open();
+  nullified                = partners[5].rx_nullified;
+  partners[3].tlp_beat_gap = 3;
+  send_counted(3, 5, make_write(3, 5, 128));
+  link_settle();
+  partners[3].tlp_beat_gap = 0;
+  $display("NOTE  port 5 partner: %0d nullified copies", partners[5].rx_nullified - nullified);
+  if (partners[5].rx_nullified == nullified) tb_error("port 5: no copy underran");
+  link_counts_close("underrun and resend");
+
+  // The internal function: completions of configuration requests and a UR
+  // completion, then vendor-defined broadcasts copied to ports 1 to 7
+  link_counts_open();
+  host_cfg_read(3, CFG_COMMAND, value);
+  link_expect[0][COUNT_TLP_RX]   += 1;
+  link_expect[0][COUNT_BYTES_RX] += 12;
+  link_expect[0][COUNT_TLP_TX]   += 1;
+  link_expect[0][COUNT_BYTES_TX] += 16;
+  host_cfg_write(3, CFG_COMMAND, value);
+  link_expect[0][COUNT_TLP_RX]   += 1;
+  link_expect[0][COUNT_BYTES_RX] += 16;
+  link_expect[0][COUNT_TLP_TX]   += 1;
+  link_expect[0][COUNT_BYTES_TX] += 12;
+  partners[3].send(tlp_cfg(1'b0, 1'b0, port_bus(3), 5'd0, 3'd0, 0, source_rid(3), next_tag(3)));
+  link_expect[3][COUNT_TLP_RX]   += 1;
+  link_expect[3][COUNT_BYTES_RX] += 12;
+  link_expect[3][COUNT_TLP_TX]   += 1;
+  link_expect[3][COUNT_BYTES_TX] += 12;
+  message = tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h00, 32'h0000_1AF4);
+  partners[0].send(message);
+  expect_received(0, message);
+  for (int port = 1; port < NUM_PORTS; port++) expect_sent(port, message);
+  message = with_digest(tlp_message(CODE_VENDOR_1, ROUTE_BCAST, HOST_RID, 8'h01,
+                                    32'h0000_1AF4), 32'hEC0B_0001);
+  partners[0].send(message);
+  expect_received(0, message);
+  for (int port = 1; port < NUM_PORTS; port++) expect_sent(port, message);
+  link_settle();
+  link_counts_close("TLPs of the internal function");
+  model_close();
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic gsw_run_config_test(input string name, output bit found);
@@ -1462,6 +1887,8 @@ task automatic gsw_run_config_test(input string name, output bit found);
     "cfg_type0_bus":      `GSW_TEST(test_cfg_type0_bus())
     "cfg_bus_unclaimed":  `GSW_TEST(test_cfg_bus_unclaimed())
     "cpl_vc1_credit":     `GSW_TEST(test_cpl_vc1_credit())
+    "counter_rx_rules":   `GSW_TEST(test_counter_rx_rules())
+    "counter_tx_rules":   `GSW_TEST(test_counter_tx_rules())
     default:              found = 1'b0;
   endcase
 endtask
