@@ -240,9 +240,9 @@ counter_tx_rules           Writes, a read and a converted configuration read sen
                            a timer replay, a cut-through copy nullified by its ingress LCRC, an
                            underrun with its resend, and the completions and broadcast copies of the
                            internal function. TLP_TX, BYTES_TX, NAK_RX and REPLAY of every port follow
-                           :doc:`registers` 4.3 and :doc:`interface` 3.6.6, with a nullified send
-                           adding the bytes of its beats before the closing beat. TLP_TX and BYTES_TX
-                           of a replayed TLP are reported and not checked
+                           :doc:`registers` 4.3 and :doc:`interface` 3.6.6. Every TLP sent without
+                           nullification counts once in TLP_TX and BYTES_TX, and neither a nullified
+                           send nor a data link replay adds to them
 ========================== ===========================================================================
 
 5.2.2 Credits and Flow Control

@@ -1444,7 +1444,6 @@ localparam int          COUNT_BYTES_TX  = 3;
 localparam int          COUNT_NAK_RX    = 4;
 localparam int          COUNT_NAK_TX    = 5;
 localparam int          COUNT_REPLAY    = 6;
-localparam int          UNCHECKED       = -1;
 localparam int unsigned STAND_STILL     = 2000;
 
 bit [31:0] link_start[NUM_PORTS][LINK_COUNTERS];
@@ -1470,19 +1469,15 @@ function automatic int tlp_bytes(input gsw_tlp tlp);
   return 4 * dws.size();
 endfunction
 
-// A nullified send counts the bytes of its beats before the closing beat,
-// which leaves out the sequence DW in lane 0 of the first beat
-function automatic int nullified_bytes(input int port, input int first);
-  int bytes;
+// Nullified sends seen by the partner since first
+function automatic int nullified_sends(input int port, input int first);
   int beats;
-  bytes = 0;
   for (int index = first; index < partners[port].nullified_frames.size(); index++) begin
     beats = (partners[port].nullified_frames[index].size() + 7) / 8;
-    if (beats > 1) bytes += 4 * (8 * (beats - 1) - 1);
     $display("NOTE  port %0d: nullified send of %0d DWs in %0d beats", port,
              partners[port].nullified_frames[index].size(), beats);
   end
-  return bytes;
+  return partners[port].nullified_frames.size() - first;
 endfunction
 
 function automatic void expect_received(input int port, input gsw_tlp tlp);
@@ -1519,8 +1514,7 @@ task automatic link_counts_open();
   end
 endtask
 
-// Each rise against its expectation, with the nullified sends that the
-// partners saw added to BYTES_TX
+// Each rise against its expectation
 task automatic link_counts_close(input string label);
   /*verilator no_inline_task*/
   logic [31:0] value;
@@ -1530,29 +1524,22 @@ task automatic link_counts_close(input string label);
   bit          listed;
   int          nullified;
   for (int port = 0; port < NUM_PORTS; port++) begin
-    nullified = nullified_bytes(port, link_nullified_mark[port]);
-    if (link_expect[port][COUNT_BYTES_TX] != UNCHECKED) begin
-      link_expect[port][COUNT_BYTES_TX] += nullified;
-    end
+    nullified = nullified_sends(port, link_nullified_mark[port]);
     line   = "";
     listed = 1'b0;
     for (int index = 0; index < LINK_COUNTERS; index++) begin
       axi_read(port_register(port, PORT_TLP_RX + 16'(4 * index)), value);
       rise = value - link_start[port][index];
       if (rise != 0 || link_expect[port][index] != 0) listed = 1'b1;
-      if (link_expect[port][index] == UNCHECKED) begin
-        line = {line, $sformatf(" %s +%0d (not checked)", link_counter_name(index), rise)};
-      end else begin
-        line = {line, $sformatf(" %s +%0d", link_counter_name(index), rise)};
-        if (rise != 32'(link_expect[port][index])) begin
-          detail = "";
-          if (index == COUNT_BYTES_TX && nullified != 0) begin
-            detail = $sformatf(" (%0d of them for nullified sends)", nullified);
-          end
-          tb_error($sformatf("%s: %s of port %0d rose by %0d, expected %0d%s", label,
-                             link_counter_name(index), port, rise, link_expect[port][index],
-                             detail));
+      line = {line, $sformatf(" %s +%0d", link_counter_name(index), rise)};
+      if (rise != 32'(link_expect[port][index])) begin
+        detail = "";
+        if ((index == COUNT_TLP_TX || index == COUNT_BYTES_TX) && nullified != 0) begin
+          detail = $sformatf(", with %0d nullified sends on the link", nullified);
         end
+        tb_error($sformatf("%s: %s of port %0d rose by %0d, expected %0d%s", label,
+                           link_counter_name(index), port, rise, link_expect[port][index],
+                           detail));
       end
     end
     if (listed) $display("NOTE  %s: port %0d%s", label, port, line);
@@ -1764,13 +1751,12 @@ task automatic test_counter_tx_rules();
   link_settle();
   link_counts_close("TLPs sent once");
 
-  // The partner of port 5 gets the write with a bad LCRC and sends a Nak
+  // The partner of port 5 gets the write with a bad LCRC and sends a Nak.
+  // The replay counts in REPLAY alone.
   link_counts_open();
   seen = partners[5].rx_tlps + partners[5].rx_bad_lcrc + partners[5].rx_duplicates;
   phys[5].tx_bad_lcrc = 1;
   send_counted(3, 5, make_write(3, 5, 32));
-  link_expect[5][COUNT_TLP_TX]   = UNCHECKED;
-  link_expect[5][COUNT_BYTES_TX] = UNCHECKED;
   link_expect[5][COUNT_NAK_RX]   = 1;
   link_expect[5][COUNT_REPLAY]   = 1;
   link_settle();
@@ -1780,7 +1766,7 @@ task automatic test_counter_tx_rules();
   link_counts_close("replay after a Nak");
 
   // The partner of port 5 holds its Acks until the switch's replay timer has
-  // resent the write
+  // resent the write, which counts in REPLAY alone
   link_counts_open();
   seen = partners[5].rx_duplicates;
   partners[5].mute_acks = 1'b1;
@@ -1791,8 +1777,6 @@ task automatic test_counter_tx_rules();
   end
   partners[5].mute_acks = 1'b0;
   if (partners[5].rx_duplicates == seen) tb_error("port 5: the switch replayed nothing");
-  link_expect[5][COUNT_TLP_TX]   = UNCHECKED;
-  link_expect[5][COUNT_BYTES_TX] = UNCHECKED;
   link_expect[5][COUNT_REPLAY]   = 1;
   link_settle();
   $display("NOTE  port 5 partner: %0d duplicates of one write of %0d bytes",
@@ -1807,7 +1791,6 @@ task automatic test_counter_tx_rules();
   partners[1].tlp_beat_gap = 3;
   phys[1].rx_lcrc_pick.push_back(phys[1].rx_tlps);
   send_counted(1, 4, make_write(1, 4, 128));
-  link_expect[1][COUNT_BYTES_RX] = UNCHECKED;
   link_expect[1][COUNT_NAK_TX]   = 1;
   link_settle();
   partners[1].tlp_beat_gap = 0;
@@ -1815,7 +1798,8 @@ task automatic test_counter_tx_rules();
   if (partners[4].rx_nullified == nullified) tb_error("port 4: no cut-through copy was nullified");
   link_counts_close("cut-through copy of a write with a bad LCRC");
 
-  // A write that pauses in mid-payload underruns at port 5 and is resent
+  // A write that pauses in mid-payload underruns at port 5 and is resent.
+  // Only the resend counts.
   link_counts_open();
   nullified                = partners[5].rx_nullified;
   partners[3].tlp_beat_gap = 3;
