@@ -16,8 +16,11 @@ module gsw_link_monitor
   input dl_state_e [NUM_PORTS-1:0]  dl_state_i,
   input logic                       s_axi_awvalid_i,
   input logic                       s_axi_awready_o,
+  input logic      [15:0]           s_axi_awaddr_i,
   input logic                       s_axi_wvalid_i,
   input logic                       s_axi_wready_o,
+  input logic      [31:0]           s_axi_wdata_i,
+  input logic      [3:0]            s_axi_wstrb_i,
   input logic                       s_axi_bvalid_o,
   input logic                       s_axi_bready_i,
   input logic                       s_axi_arvalid_i,
@@ -36,10 +39,14 @@ module gsw_link_monitor
       for (int port = 0; port < NUM_PORTS; port++) begin
         env.link_down(port);
       end
+      env.counters_reset();
     end else begin
       env.cycle++;
       env.axi_handshakes(s_axi_awvalid_i && s_axi_awready_o && s_axi_wvalid_i && s_axi_wready_o,
                          s_axi_bvalid_o && s_axi_bready_i, s_axi_arvalid_i && s_axi_arready_o);
+      if (s_axi_awvalid_i && s_axi_awready_o && s_axi_wvalid_i && s_axi_wready_o) begin
+        env.axi_write_seen(s_axi_awaddr_i, s_axi_wdata_i, s_axi_wstrb_i);
+      end
       for (int port = 0; port < NUM_PORTS; port++) begin
         env.note_link_disable(port, link_disable_o[port]);
         env.switch_state(port, dl_state_i[port]);

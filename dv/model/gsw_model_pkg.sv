@@ -1632,6 +1632,39 @@ package gsw_model_pkg;
   endfunction
 
   // ==========================================================================
+  // Traffic counters of the port registers
+  // ==========================================================================
+  // In register order from offset 0x40
+  typedef enum int {
+    COUNT_TLP_RX,
+    COUNT_TLP_TX,
+    COUNT_BYTES_RX,
+    COUNT_BYTES_TX
+  } port_count_e;
+
+  localparam int          NUM_PORT_COUNTS    = 4;
+  localparam logic [15:0] PORT_COUNT_OFFSET  = 16'h0040;
+  localparam logic [15:0] MGMT_COUNTER_CLEAR = 16'h001C;
+
+  typedef logic [31:0] port_counts_t[NUM_PORTS][NUM_PORT_COUNTS];
+
+  typedef struct packed {
+    longint cycle;
+    longint amount;
+    int     counter;
+    logic   certain;
+  } count_event_t;
+
+  function automatic string count_name(int counter);
+    case (counter)
+      COUNT_TLP_RX:   return "TLP_RX";
+      COUNT_TLP_TX:   return "TLP_TX";
+      COUNT_BYTES_RX: return "BYTES_RX";
+      default:        return "BYTES_TX";
+    endcase
+  endfunction
+
+  // ==========================================================================
   // Scoreboard of the egress ports
   // ==========================================================================
   class gsw_scoreboard;
@@ -2188,6 +2221,18 @@ package gsw_model_pkg;
     bit            tx_in_tlp[NUM_PORTS];
     longint        tx_tlp_beats[NUM_PORTS];
 
+    // Traffic counters. Each reads count_low plus up to count_open more, for the events
+    // that may or may not be counted. The switch flags an event some cycles before or
+    // after its beat at the PHY, so the events within CLEAR_WINDOW cycles of a
+    // COUNTER_CLEAR, and the receive verdicts within FALL_WINDOW cycles before a LinkUp
+    // fall, are left open as well.
+    localparam int CLEAR_WINDOW = 128;
+    localparam int FALL_WINDOW  = 16;
+    port_counts_t  count_low;
+    longint        count_open[NUM_PORTS][NUM_PORT_COUNTS];
+    count_event_t  count_recent[NUM_PORTS][$];
+    longint        count_clear_cycle;
+
     function new();
       model = new();
       sb    = new();
@@ -2199,6 +2244,7 @@ package gsw_model_pkg;
       verbose     = 1'b0;
       keep_egress = 1'b1;
       reset();
+      counters_reset();
     endfunction
 
     function void reset();
@@ -2669,6 +2715,126 @@ package gsw_model_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Traffic counters
+    // ------------------------------------------------------------------------
+    function void counters_reset();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int counter = 0; counter < NUM_PORT_COUNTS; counter++) begin
+          count_low[port][counter]  = '0;
+          count_open[port][counter] = 0;
+        end
+        count_recent[port].delete();
+      end
+      count_clear_cycle = -1;
+    endfunction
+
+    function void count_event(int port, int counter, longint amount, bit certain);
+      count_event_t item;
+      if (amount <= 0) return;
+      if (count_clear_cycle >= 0 && cycle - count_clear_cycle <= CLEAR_WINDOW) certain = 1'b0;
+      if (certain) count_low[port][counter] += 32'(amount);
+      else count_open[port][counter] += amount;
+      item.cycle   = cycle;
+      item.amount  = amount;
+      item.counter = counter;
+      item.certain = certain;
+      count_recent[port].push_back(item);
+      while (cycle - count_recent[port][0].cycle > CLEAR_WINDOW) begin
+        void'(count_recent[port].pop_front());
+      end
+    endfunction
+
+    // COUNTER_CLEAR, at its write handshake
+    function void counters_clear();
+      count_clear_cycle = cycle;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int counter = 0; counter < NUM_PORT_COUNTS; counter++) begin
+          count_low[port][counter]  = '0;
+          count_open[port][counter] = 0;
+        end
+        foreach (count_recent[port][index]) begin
+          if (cycle - count_recent[port][index].cycle <= CLEAR_WINDOW) begin
+            count_open[port][count_recent[port][index].counter] += count_recent[port][index].amount;
+          end
+          count_recent[port][index].certain = 1'b0;
+        end
+      end
+    endfunction
+
+    // A TLP whose end came just before a LinkUp fall still gets its verdict, and
+    // whether it is counted is left open, as for a transmit TLP that the fall cut off
+    function void counters_link_fell(int port);
+      foreach (count_recent[port][index]) begin
+        if (count_recent[port][index].certain &&
+            cycle - count_recent[port][index].cycle <= FALL_WINDOW &&
+            (count_recent[port][index].counter == COUNT_TLP_RX ||
+             count_recent[port][index].counter == COUNT_BYTES_RX)) begin
+          count_low[port][count_recent[port][index].counter] -= 32'(count_recent[port][index].amount);
+          count_open[port][count_recent[port][index].counter] += count_recent[port][index].amount;
+          count_recent[port][index].certain = 1'b0;
+        end
+      end
+      if (tx_parser[port].busy) begin
+        count_event(port, COUNT_TLP_TX, 1, 1'b0);
+        count_event(port, COUNT_BYTES_TX, 4 * (longint'(tx_parser[port].words.size()) - 1), 1'b0);
+      end
+    endfunction
+
+    // A port receives TLPs in DL_Init and DL_Active. One that holds its link disabled,
+    // or is contained, may have left them while LinkUp is still high.
+    function bit rx_counted(int port);
+      return dl_active[port] && !disable_since_up[port] && !model.contained[port];
+    endfunction
+
+    // A TLP nullified on transmit counts the bytes of its beats before the closing beat.
+    // Where the closing beat holds the LCRC alone, the beat before it may be taken as the
+    // closing beat, so its bytes are left open.
+    function void count_nullified(int port, phy_beat_t beat, bit first_send);
+      longint earlier;
+      longint last;
+      if (beat.tlp_start) return;
+      earlier = longint'(tx_parser[port].tlp_words.size()) - longint'(beat.end_lane);
+      last    = 0;
+      if (beat.end_lane == '0) last = (earlier < LANES) ? earlier : LANES;
+      if (verbose) begin
+        $display("[MODEL] @%0d port %0d nullified seq %0d of %0d DWs, %0d DWs before its closing beat%s",
+                 cycle, port, tx_parser[port].seq, tx_parser[port].tlp_words.size(), earlier,
+                 first_send ? "" : " (replay)");
+      end
+      count_event(port, COUNT_BYTES_TX, 4 * (earlier - last), first_send);
+      count_event(port, COUNT_BYTES_TX, 4 * last, 1'b0);
+    endfunction
+
+    function void axi_write_seen(logic [15:0] address, logic [31:0] data, logic [3:0] strobe);
+      if (address[15:2] == MGMT_COUNTER_CLEAR[15:2] && strobe[0] && data[0]) begin
+        if (verbose) $display("[MODEL] @%0d COUNTER_CLEAR", cycle);
+        counters_clear();
+      end
+    endfunction
+
+    // A read over AXI between two states of the prediction, the first given and the
+    // second the current one
+    function void check_port_count(int port, int counter, logic [31:0] value,
+                                   logic [31:0] low_before);
+      logic [31:0] above;
+      logic [31:0] grown;
+      longint      span;
+      above = value - low_before;
+      grown = count_low[port][counter] - low_before;
+      span  = longint'(grown) + count_open[port][counter];
+      if (longint'(above) <= span) begin
+        return;
+      end
+      if (span == 0) begin
+        error($sformatf("port %0d: %s reads %0d, predicted %0d", port, count_name(counter), value,
+                        low_before));
+      end else begin
+        error($sformatf("port %0d: %s reads %0d, predicted %0d to %0d", port, count_name(counter),
+                        value, low_before, 32'(longint'(low_before) + span)));
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Receive stream of port p (partner to switch)
     // ------------------------------------------------------------------------
     function void rx_beat(int port, phy_beat_t beat, bit link_up);
@@ -2696,6 +2862,7 @@ package gsw_model_pkg;
           if (port != UPSTREAM_PORT && !disable_since_up[port] && dl_active[port]) begin
             log_link_error(port, 1'b1, UNC_SURPRISE_DOWN);
           end
+          counters_link_fell(port);
           port_went_down(port);
           link_down(port);
         end
@@ -2762,6 +2929,9 @@ package gsw_model_pkg;
         return;
       end
       rx_next[port]++;
+      count_event(port, COUNT_TLP_RX, 1, rx_counted(port));
+      count_event(port, COUNT_BYTES_RX, 4 * longint'(rx_parser[port].tlp_words.size()),
+                  rx_counted(port));
       if (rx_parser[port].tlp_words.size() < 3) begin
         error($sformatf("port %0d: partner TLP of %0d DWs", port,
                         rx_parser[port].tlp_words.size()));
@@ -2923,8 +3093,14 @@ package gsw_model_pkg;
       gsw_ref_tlp header_only;
       seq_num_t distance;
       bit       tlp_beat;
+      bit       first_send;
 
+      // The PHY discards a beat taken while LinkUp is low, which the switch may count
       if (!link_up) begin
+        if (beat.valid && ready) begin
+          if (beat.tlp_start) count_event(port, COUNT_TLP_TX, 1, 1'b0);
+          count_event(port, COUNT_BYTES_TX, 4 * LANES, 1'b0);
+        end
         return;
       end
       if (measuring && ready) begin
@@ -3006,6 +3182,17 @@ package gsw_model_pkg;
         tlp_beats[port] += tx_tlp_beats[port];
       end
       tx_tlp_beats[port] = 0;
+
+      // Counters of a first send. A replay may count or not.
+      first_send = tx_parser[port].seq == tx_next[port];
+      if (tx_parser[port].nullified) begin
+        count_nullified(port, beat, first_send);
+      end else if (tx_parser[port].good) begin
+        count_event(port, COUNT_TLP_TX, 1, first_send);
+        count_event(port, COUNT_BYTES_TX, 4 * longint'(tx_parser[port].tlp_words.size()),
+                    first_send);
+      end
+
       if (tx_parser[port].nullified) begin
         if (tx_new[port]) begin
           hdr_consumed[port][tx_vc[port]][tx_class[port]] -= 8'd1;

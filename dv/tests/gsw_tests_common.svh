@@ -819,6 +819,34 @@ function automatic logic [15:0] port_register(input int port, input logic [15:0]
   return AXI_PORT_BASE + 16'(port * 'h100) + offset;
 endfunction
 
+// TLP and byte counters of every port against the link monitor, once the links are
+// quiet. The prediction may move while the counters are read, so each value must lie
+// between the prediction before the first read and the one after the last.
+task automatic check_port_counters(input int unsigned timeout = 30000);
+  gsw_model_pkg::port_counts_t predicted;
+  gsw_model_pkg::port_counts_t value;
+
+  settle(timeout);
+  wait_cycles(300);
+  predicted = model_env.count_low;
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int counter = 0; counter < gsw_model_pkg::NUM_PORT_COUNTS; counter++) begin
+      axi_read(port_register(port, gsw_model_pkg::PORT_COUNT_OFFSET + 16'(4 * counter)),
+               value[port][counter]);
+    end
+  end
+
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    $display("NOTE  port %0d counters: TLP_RX %0d, TLP_TX %0d, BYTES_RX %0d, BYTES_TX %0d", port,
+             value[port][gsw_model_pkg::COUNT_TLP_RX], value[port][gsw_model_pkg::COUNT_TLP_TX],
+             value[port][gsw_model_pkg::COUNT_BYTES_RX],
+             value[port][gsw_model_pkg::COUNT_BYTES_TX]);
+    for (int counter = 0; counter < gsw_model_pkg::NUM_PORT_COUNTS; counter++) begin
+      model_env.check_port_count(port, counter, value[port][counter], predicted[port][counter]);
+    end
+  end
+endtask
+
 // ============================================================================
 // Helpers
 // ============================================================================

@@ -755,6 +755,7 @@ task automatic test_counter_clear();
   expect_register(port_register(5, PORT_NAK_RX), 32'd1, "NAK_RX of port 5");
   expect_register(port_register(5, PORT_REPLAY), 32'd1, "REPLAY of port 5");
   check_counter(AXI_INT_P_DROP, posted_before, 1, "INT_POSTED_DROP");
+  check_port_counters();
   model_close();
 endtask
 

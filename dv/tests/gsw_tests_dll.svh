@@ -30,6 +30,7 @@ task automatic test_lcrc_replay();
     phys[port].rx_lcrc_per_mille = 0;
     phys[port].tx_lcrc_per_mille = 0;
   end
+  check_port_counters(100000);
   model_close(100000);
   for (int port = 0; port < NUM_PORTS; port++) begin
     if (phys[port].injected_rx_lcrc == 0 || phys[port].injected_tx_lcrc == 0) begin
@@ -149,6 +150,7 @@ task automatic test_replay_timeout_nak_held();
   keep_received(1'b1);
   replay_nak_held_case(2);
   replay_nak_held_case(1);
+  check_port_counters();
 endtask
 
 // ============================================================================
@@ -195,6 +197,7 @@ task automatic test_rx_framing();
                        phys[2].injected_rx_clash, phys[4].injected_rx_nested));
   end
   if (partners[4].naks_rcvd == naks_before) tb_error("port 4: no Nak for the sequence gap");
+  check_port_counters();
   model_close();
 endtask
 
@@ -300,6 +303,7 @@ task automatic test_dll_limits();
   axi_write(AXI_REPLAY_LIMIT, 32'h0000_012C);
 
   random_traffic(200, 0);
+  check_port_counters();
   model_close();
 endtask
 
@@ -508,6 +512,7 @@ task automatic test_hold_nullify_lcrc();
   end
   phys[HOLD_PORT].set_rate(1'b0);
   random_traffic(200, 20);
+  check_port_counters(60000);
   model_close(60000);
 endtask
 

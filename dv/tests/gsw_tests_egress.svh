@@ -44,6 +44,7 @@ task automatic test_lcrc_cut_through();
     tb_error("no cut-through copy was nullified after an ingress LCRC failure");
   end
   random_traffic(300, 20);
+  check_port_counters(60000);
   model_close(60000);
   check_credits_restored();
 endtask
@@ -528,6 +529,7 @@ task automatic test_egress_short_list();
 
   partners[SHORT_SOURCE].tlp_beat_gap = 0;
   random_traffic(200, 20);
+  check_port_counters(60000);
   model_close(60000);
   check_credits_restored();
 endtask
@@ -1569,6 +1571,7 @@ task automatic test_short_list_chase();
   if (copies == 0) tb_error("no write ended early was cut through to the egress");
 
   random_traffic(200, 20);
+  check_port_counters(60000);
   model_close(60000);
   check_credits_restored();
 endtask
@@ -1650,6 +1653,7 @@ task automatic test_lcrc_cell_edge();
   if (error_count != 0) return;
 
   $display("NOTE  %0d cut writes from port %0d to port %0d", rounds, EDGE_SOURCE, EDGE_TARGET);
+  check_port_counters(60000);
   model_close(60000);
   check_credits_restored();
 endtask
@@ -2165,6 +2169,7 @@ task automatic test_short_list_pair();
   if (windows == 0) tb_error("no round held the first short TLP back until the last close");
 
   random_traffic(200, 20);
+  check_port_counters(60000);
   model_close(60000);
   check_credits_restored();
 endtask

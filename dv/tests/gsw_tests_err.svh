@@ -254,6 +254,7 @@ task automatic test_aer_classes();
   tlp.hdr[1][31:24] = FOREIGN_BUS;
   partners[3].send(tlp);
   settle_errors();
+  check_port_counters();
   model_close();
   check_all_err_regs();
 
@@ -538,6 +539,7 @@ task automatic test_random_mix_err();
     phys[port].tx_lcrc_per_mille = 0;
   end
   wait_links_active('1, 40000, ok);
+  check_port_counters(200000);
   model_close(200000);
   check_err_regs(0);
   check_err_regs(3);

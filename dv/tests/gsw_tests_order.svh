@@ -269,6 +269,7 @@ task automatic test_bcast_settle_full();
   irq_settle(2000);
   check_counter(AXI_INT_MSG_BCAST, bcast_before, ROUNDS, "INT_MSG_BCAST");
   check_counter(AXI_INT_MSG_DROP, drop_before, ROUNDS - 1, "INT_MSG_DROP");
+  check_port_counters(100000);
   model_close(100000);
 endtask
 

@@ -660,6 +660,7 @@ task automatic test_switch_tlp_drops();
   if (!ok) return;
 
   random_traffic(200, 30);
+  check_port_counters(60000);
   model_close(60000);
 endtask
 

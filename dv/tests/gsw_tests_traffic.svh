@@ -180,6 +180,7 @@ task automatic test_lcrc_throughput();
     tb_error($sformatf("delivered %.2f%% of the error-free run under LCRC errors, target 90%%",
                        ratio * 100.0));
   end
+  check_port_counters(60000);
   model_close(60000);
 endtask
 
@@ -226,6 +227,7 @@ task automatic test_random_mix();
     phys[port].rx_lcrc_per_mille = 0;
     phys[port].tx_lcrc_per_mille = 0;
   end
+  check_port_counters(200000);
   model_close(200000);
 endtask
 
