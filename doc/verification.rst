@@ -46,6 +46,14 @@ Link checker               LCRC, sequence numbers and the partner's credit limit
                            transmitted TLP, and the VC1 leave rule of :doc:`interface` 3.6.5
                            (a first send of a VC1 TLP starts within the first 16 TLP beats
                            taken after the leave and ends nullified past them)
+Counter check              TLP_RX, BYTES_RX, TLP_TX and BYTES_TX of every port, read once the
+                           links are quiet, against a prediction from the PHY streams. A
+                           received TLP counts when accepted, and a transmitted one on its
+                           first send ended good. Replays and nullified sends add nothing. A
+                           send that a hold closes nullified or that a LinkUp fall or a
+                           DL_Active exit cuts off may add one TLP with all its bytes, as
+                           may a TLP ending within 128 cycles of ``COUNTER_CLEAR``. Called by
+                           the tests that inject LCRC errors, nullified TLPs or replays
 Watchdog                   Fails a test after a bound of cycles
 ========================== ==================================================================
 

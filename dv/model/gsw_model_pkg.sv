@@ -2232,6 +2232,7 @@ package gsw_model_pkg;
     longint        count_open[NUM_PORTS][NUM_PORT_COUNTS];
     count_event_t  count_recent[NUM_PORTS][$];
     longint        count_clear_cycle;
+    dword_t        tx_cut_words[$];
 
     function new();
       model = new();
@@ -2775,8 +2776,8 @@ package gsw_model_pkg;
         end
       end
       if (tx_parser[port].busy) begin
-        count_event(port, COUNT_TLP_TX, 1, 1'b0);
-        count_event(port, COUNT_BYTES_TX, 4 * (longint'(tx_parser[port].words.size()) - 1), 1'b0);
+        tx_cut_words = tx_parser[port].words[1:$];
+        count_cut_off(port, tx_cut_words);
       end
     endfunction
 
@@ -2786,23 +2787,35 @@ package gsw_model_pkg;
       return dl_active[port] && !disable_since_up[port] && !model.contained[port];
     endfunction
 
-    // A TLP nullified on transmit counts the bytes of its beats before the closing beat.
-    // Where the closing beat holds the LCRC alone, the beat before it may be taken as the
-    // closing beat, so its bytes are left open.
-    function void count_nullified(int port, phy_beat_t beat, bit first_send);
-      longint earlier;
-      longint last;
-      if (beat.tlp_start) return;
-      earlier = longint'(tx_parser[port].tlp_words.size()) - longint'(beat.end_lane);
-      last    = 0;
-      if (beat.end_lane == '0) last = (earlier < LANES) ? earlier : LANES;
-      if (verbose) begin
-        $display("[MODEL] @%0d port %0d nullified seq %0d of %0d DWs, %0d DWs before its closing beat%s",
-                 cycle, port, tx_parser[port].seq, tx_parser[port].tlp_words.size(), earlier,
-                 first_send ? "" : " (replay)");
-      end
-      count_event(port, COUNT_BYTES_TX, 4 * (earlier - last), first_send);
-      count_event(port, COUNT_BYTES_TX, 4 * last, 1'b0);
+    // Bytes that BYTES_TX adds for a whole TLP whose first words are given: prefixes,
+    // header, payload and digest. Without the header the largest TLP is taken.
+    localparam longint MAX_TLP_BYTES = 4 * (4 + 4 + 1024 + 1);
+
+    function longint full_tlp_bytes(const ref dword_t words[$]);
+      int     index;
+      longint dws;
+      index = 0;
+      while (index < words.size() && words[index][31:29] == 3'b100) index++;
+      if (index >= words.size()) return MAX_TLP_BYTES;
+      dws = index + (words[index][29] ? 4 : 3);
+      if (words[index][30]) dws += (words[index][9:0] == '0) ? 1024 : longint'(words[index][9:0]);
+      if (words[index][15]) dws += 1;
+      return 4 * dws;
+    endfunction
+
+    // A TLP that a hold or the loss of the link ends early may have been counted whole
+    // when the data link layer took its last beat, or not at all
+    function void count_cut_off(int port, const ref dword_t words[$]);
+      if (verbose) $display("[MODEL] @%0d port %0d TLP seq %0d cut off, counted whole or not",
+                            cycle, port, tx_parser[port].seq);
+      count_event(port, COUNT_TLP_TX, 1, 1'b0);
+      count_event(port, COUNT_BYTES_TX, full_tlp_bytes(words), 1'b0);
+    endfunction
+
+    function bit tx_held(int port);
+      return disable_since_up[port] || model.contained[port] || switch_dl[port] != DL_ACTIVE ||
+             (vc1_leaving[port] && vc1_left_at[port] >= 0 && cycle >= vc1_left_at[port] &&
+              vc1_left_tcs[port][tx_tc[port]]);
     endfunction
 
     function void axi_write_seen(logic [15:0] address, logic [31:0] data, logic [3:0] strobe);
@@ -3013,6 +3026,10 @@ package gsw_model_pkg;
 
     // The switch's own port state, sampled with the streams
     function void switch_state(int port, dl_state_e state);
+      if (state != DL_ACTIVE && switch_dl[port] == DL_ACTIVE && tx_parser[port].busy) begin
+        tx_cut_words = tx_parser[port].words[1:$];
+        count_cut_off(port, tx_cut_words);
+      end
       if (state == DL_ACTIVE && switch_dl[port] != DL_ACTIVE) begin
         switch_active_cycle[port] = cycle;
         if (verbose) $display("[MODEL] @%0d port %0d in DL_Active inside the switch", cycle, port);
@@ -3094,6 +3111,7 @@ package gsw_model_pkg;
       seq_num_t distance;
       bit       tlp_beat;
       bit       first_send;
+      bit       held;
 
       // The PHY discards a beat taken while LinkUp is low, which the switch may count
       if (!link_up) begin
@@ -3177,20 +3195,21 @@ package gsw_model_pkg;
         error($sformatf("port %0d: VC1 TLP seq %0d ended good in TLP beat %0d after VC1 left the ready state at cycle %0d",
                         port, tx_parser[port].seq, vc1_leave_beats[port], vc1_left_at[port]));
       end
+      held = tx_held(port);
       tx_first_send[port] = 1'b0;
       if (tx_parser[port].good && !tx_parser[port].nullified) begin
         tlp_beats[port] += tx_tlp_beats[port];
       end
       tx_tlp_beats[port] = 0;
 
-      // Counters of a first send. A replay may count or not.
+      // Counters of a first send. A replay and a nullified send add nothing, unless a
+      // hold closed the send, which may then have been counted whole.
       first_send = tx_parser[port].seq == tx_next[port];
       if (tx_parser[port].nullified) begin
-        count_nullified(port, beat, first_send);
-      end else if (tx_parser[port].good) begin
-        count_event(port, COUNT_TLP_TX, 1, first_send);
-        count_event(port, COUNT_BYTES_TX, 4 * longint'(tx_parser[port].tlp_words.size()),
-                    first_send);
+        if (first_send && held) count_cut_off(port, tx_parser[port].tlp_words);
+      end else if (tx_parser[port].good && first_send) begin
+        count_event(port, COUNT_TLP_TX, 1, 1'b1);
+        count_event(port, COUNT_BYTES_TX, 4 * longint'(tx_parser[port].tlp_words.size()), 1'b1);
       end
 
       if (tx_parser[port].nullified) begin
