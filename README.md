@@ -215,8 +215,8 @@ random-start runs in the simulator, was not run on this tree.
 | Issue pipeline model, 12-bit counts that wrap, rewinds walked over several cycles | 153,136 states, no error | no error | `make model` |
 | Planted faults | 38 rows: 34 killed, 2 proved equivalent (faults 5 and 10), faults 1 and 31 waived | every one killed, proved or waived (two waivers at most) | `make mutants` |
 | Formal proofs of the FIFO, arbiters, credit gate, free list, ordering counts with broadcast copies, queue candidates' barriers and replay store | 12 of 12 proved, all full (none bounded) | every proof complete | `make formal` |
-| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.8% of 5,244 lines, 95.0% of 1,795 branches, 79 of 79 cover points (191 of 192 runs, `latency_digest` failing as listed) | 90%, 90%, every cover point | `make coverage` |
-| `.ci/run` on a clean clone with an empty HOME | 428 passed, 1 failed in 53 minutes on eight cores, beside a layout and a full synthesis for its first 25 minutes; the failure was two cover points of same-cycle AER events, since removed (`aer-same-cycle`), and the tree as it stands was not run again; two cores not measured on this tree (92 minutes on an earlier tree, with 12 runs failed by a full disk) | under 30 minutes on eight cores, under 110 on two | `.ci/run` |
+| Line, branch and cover-point coverage of the RTL over the Verilator runs | 97.8% of 5,271 lines, 95.1% of 1,819 branches, 84 of 84 cover points (194 of 195 runs, `latency_digest` failing as listed) | 90%, 90%, every cover point | `make coverage` |
+| `.ci/run` on a clean clone with an empty HOME | 435 passed, 0 failed in 41 minutes on eight cores with nothing else running, so the eight-core bound was missed on this run; two cores not measured on this tree (`ci-time`) | under 30 minutes on eight cores, under 110 on two | `.ci/run` |
 
 `make pnr` was run once on this tree before the change to the transmit byte
 count. It laid out all 22 units in one call, all of which passed, and then ran
@@ -280,8 +280,9 @@ gate` for all three slices, every proof complete, every cover point hit, no
 surviving planted fault beyond the two waivers, and line and branch coverage
 above 90%. These do not. The latency target is missed for writes of 256 and 512
 bytes with a digest, which are stored and forwarded (`latency_digest`). `make
-regress` was not run on this tree, and the two-core bound of `.ci/run` is not
-shown on it (`ci-time`). The known issues still list a possible overflow of the
+regress` was not run on this tree, and the bounds of `.ci/run` are not shown on
+it: it took 41 minutes on eight cores, against 30, and two cores were not
+measured (`ci-time`). The known issues still list a possible overflow of the
 buffer's write FIFOs when the free rows lie in fewer banks than writing ports
 (`write-fifo-rate`), which is not a limit that the specification states, a
 configuration request that meets a change of bridge 0's bus numbers (`cfg-bus-
